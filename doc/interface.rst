@@ -1,0 +1,345 @@
+Tiburon-MIMO interface
+======================
+
+Tiburon-MIMO is controlled through an APB4 slave, receives symbols on a 256-bit
+AXI4-Stream and returns 8-bit LLRs on a second 256-bit AXI4-Stream. Everything
+runs on one clock (368.64 MHz) with one synchronous active-low reset. This note
+specifies what is seen at the ports, and is complete enough to build a
+testbench and a reference model from. The numerical content of the LLRs is
+specified in the design note.
+
+Two builds share one source. The large build (``rtl/tbr_large.f``) has two
+carriers, 4 layers and 1024-QAM. The small build (``rtl/tbr_small.f``) has one
+carrier, 2 layers and 256-QAM. Where this note gives a per-carrier resource,
+the small build has carrier 0 only.
+
+Ports
+-----
+
+=================  ====  =======  =====================================================
+Port               Dir   Width    Description
+=================  ====  =======  =====================================================
+``i_clk``          in    1        Clock
+``i_rst_n``        in    1        Synchronous reset, active low
+``i_psel``         in    1        APB4 select
+``i_penable``      in    1        APB4 enable
+``i_pwrite``       in    1        APB4 write
+``i_paddr``        in    12       APB4 byte address
+``i_pwdata``       in    32       APB4 write data
+``i_pstrb``        in    4        APB4 write strobes
+``i_pprot``        in    3        APB4 protection, ignored
+``o_prdata``       out   32       APB4 read data
+``o_pready``       out   1        APB4 ready
+``o_pslverr``      out   1        APB4 error, for an unmapped address
+``i_s_tvalid``     in    1        Input stream valid
+``o_s_tready``     out   1        Input stream ready
+``i_s_tdata``      in    256      Input beat
+``i_s_tlast``      in    1        Last beat of a packet
+``i_s_tuser``      in    6        Beat kind and group index
+``o_m_tvalid``     out   1        Output stream valid
+``i_m_tready``     in    1        Output stream ready
+``o_m_tdata``      out   256      32 LLR bytes
+``o_m_tkeep``      out   32       Valid LLR bytes
+``o_m_tlast``      out   1        Last beat of a symbol of one carrier
+``o_m_tid``        out   1        Carrier
+``o_m_tuser``      out   23       Symbol, subcarrier, byte index, abort flag
+``o_irq``          out   1        Interrupt, level, active high
+=================  ====  =======  =====================================================
+
+Reset
+-----
+
+There is one clock domain, so a reset always resets the whole block. While
+``i_rst_n`` is low, ``o_s_tready``, ``o_pready``, ``o_m_tvalid`` and ``o_irq``
+are low, and no transfer is accepted on any port. Reset clears every register
+to the value given in the register map, empties both descriptor queues, sets
+both abort epochs to zero and discards every job, RE and output beat in
+flight. No abort beat is sent for an output packet cut by reset.
+
+The block accepts traffic in the first cycle after ``i_rst_n`` rises. An APB
+access that starts in that cycle completes normally, and an input beat
+presented in that cycle is accepted if the block is ready. Because the input
+parser starts with no open packet, beats that continue a packet cut by the
+reset are dropped up to and including their TLAST and counted once in the
+block framing counter. A header beat always starts a new packet.
+
+Register map
+------------
+
+The registers are 32 bits wide at word addresses. Reads of write-only fields
+return zero. A write to a read-only register is ignored without an error. A
+byte whose ``PSTRB`` bit is clear is not written. Any access to an address not
+listed, including the carrier 1 blocks in the small build, completes with
+``PSLVERR`` high, returns zero and changes nothing. Every access completes in
+its first access-phase cycle except a write to ``PUSH``, which may hold
+``PREADY`` low for up to 16 cycles while the descriptor is checked.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+=======  ===============  ======  ==========  ==============================================
+Offset   Name             Access  Reset       Fields
+=======  ===============  ======  ==========  ==============================================
+0x000    ``ID``           RO      0x54425231  Block identifier
+0x004    ``BUILD``        RO      build       See below
+0x008    ``ABORT``        RW1S    0           Bit c: write 1 to abort carrier c. Reads 1
+                                              while the abort of carrier c is in progress
+0x010    ``IRQ_STATUS``   W1C     0           Sticky interrupt causes, see below
+0x014    ``IRQ_ENABLE``   RW      0           Enable per cause, same layout
+0x018    ``CNT_BLOCK``    RC      0           Block framing errors
+=======  ===============  ======  ==========  ==============================================
+
+``BUILD`` fields: ``[7:0]`` engines, ``[10:8]`` maximum layers, ``[15:12]``
+maximum bits per QAM symbol, ``[17:16]`` carriers, ``[22:18]`` leaf list
+maximum, ``[27:24]`` length of lists A and B, ``[31:28]`` build (0 large, 1
+small). The large build reads 0x0A42_A410 and the small build 0x1621_8204.
+
+``IRQ_STATUS`` has seven causes per carrier at bits ``[8c+6:8c]`` and the
+block framing cause at bit 16:
+
+===  =========================================================
+Bit  Cause (set in the cycle the event is counted or occurs)
+===  =========================================================
+0    A descriptor was rejected
+1    A framing error was counted
+2    A saturated RE left the block
+3    A rank-deficient group's first RE left the block
+4    A search that hit its cap left the block
+5    A non-positive Cholesky pivot was loaded with the floor
+6    An abort finished
+===  =========================================================
+
+``o_irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. It
+follows a status change by one cycle.
+
+Per-carrier registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Carrier c's block starts at ``0x100 + 0x40 * c``.
+
+=======  ===============  ======  ======  ==============================================
+Offset   Name             Access  Reset   Fields
+=======  ===============  ======  ======  ==============================================
+0x00     ``DESC0``        RW      0       ``[3:0]`` symbol, ``[15:4]`` first_sc,
+                                          ``[27:16]`` num_re
+0x04     ``DESC1``        RW      0       ``[2:0]`` layers, ``[6:4]`` rx, ``[11:8]`` qam,
+                                          ``[16:12]`` group, ``[24:20]`` list,
+                                          ``[30:28]`` llr_shift, ``[31]`` irc
+0x08     ``DESC2``        RW      0       ``[6:0]`` cap
+0x0C     ``PUSH``         WO      0       Any write pushes DESC0 to DESC2
+0x10     ``PUSH_STATUS``  RO      0       ``[3:0]`` reject code of the last push, 0 if
+                                          it was queued
+0x14     ``QUEUE``        RO      0       ``[3:0]`` descriptors queued
+0x20     ``CNT_REJECT``   RC      0       Rejected descriptors
+0x24     ``CNT_FRAMING``  RC      0       Framing errors
+0x28     ``CNT_SAT``      RC      0       Saturated REs
+0x2C     ``CNT_RANK``     RC      0       Rank-deficient groups
+0x30     ``CNT_CAP``      RC      0       Searches that hit their cap
+=======  ===============  ======  ======  ==============================================
+
+Counters (access RC) are 32 bits and saturate at 0xFFFF_FFFF. A write of any
+value clears the counter. Events counted in the same cycle as the clearing
+write are added to the cleared value, so none is lost. Likewise an
+``IRQ_STATUS`` bit that is cleared and set in the same cycle stays set.
+
+Descriptors
+-----------
+
+A descriptor describes one OFDM symbol of one carrier. Firmware writes the
+staging registers of the carrier and then ``PUSH``. The staging registers keep
+their value, so a sequence of pushes needs to write only the fields that
+change.
+
+=============  =====================================================================
+Field          Meaning
+=============  =====================================================================
+symbol         OFDM symbol within the slot, 0 to 13
+first_sc       Subcarrier of the first RE
+num_re         Number of REs
+layers         Layers, 1 to the build maximum
+rx             Receive antennas, 2 to 4
+qam            Bits per QAM symbol: 2, 4, 6, 8 or 10, at most the build maximum
+group          REs sharing one channel estimate, 1 to 16
+list           Leaves kept per RE, 1 to the build maximum (16 large, 8 small)
+cap            Expansion slots allowed per RE, 1 to 64
+irc            1 when the input carries a noise covariance per group
+llr_shift      Right shift applied to the LLRs, 0 to 7
+=============  =====================================================================
+
+The push is checked against the rules below in the order given. The first
+rule that fails gives the reject code, the descriptor is not queued,
+``CNT_REJECT`` counts one and ``IRQ_STATUS`` bit 0 of the carrier sets. A
+descriptor that passes every rule is appended to the carrier's queue and
+``PUSH_STATUS`` reads 0.
+
+====  =================  =====================================================
+Code  Name               Rule that fails
+====  =================  =====================================================
+2     ``REJ_SYMBOL``     symbol above 13
+3     ``REJ_NUM_RE``     num_re is 0 or above 3276
+4     ``REJ_SC_RANGE``   first_sc + num_re above 3276
+5     ``REJ_LAYERS``     layers is 0 or above the build maximum
+6     ``REJ_RX``         rx below 2 or above 4
+7     ``REJ_LAYERS_RX``  layers above rx
+8     ``REJ_QAM``        qam not 2, 4, 6, 8 or 10, or above the build maximum
+9     ``REJ_GROUP``      group is 0 or above 16
+10    ``REJ_GROUP_DIV``  group does not divide num_re
+11    ``REJ_LIST``       list is 0 or above the build maximum
+12    ``REJ_CAP``        cap is 0 or above 64
+1     ``REJ_QUEUE_FULL`` the carrier's queue already holds 8 descriptors
+====  =================  =====================================================
+
+A queued descriptor becomes visible to the input parser in the cycle after
+the access that pushed it completes. A header beat of the same carrier that
+is accepted in the same cycle as that completion does not see it.
+
+Input stream
+------------
+
+A packet carries one symbol of one carrier. It starts with a header beat,
+continues with the symbol's channel groups in order and ends with TLAST on
+its last RE beat. Carriers alternate only between packets. ``TUSER[1:0]``
+gives the beat kind and ``TUSER[5:2]`` the group index within the symbol,
+modulo 16. The group index is ignored on header beats.
+
+=====  ============  ===============================================
+Kind   Name          Content
+=====  ============  ===============================================
+0      Header        Carrier, symbol, block exponent, noise variance
+1      Channel       Half of the 4x4 channel estimate
+2      Covariance    Half of the noise covariance (irc=1 only)
+3      RE            Two REs
+=====  ============  ===============================================
+
+Header beat fields: ``[0]`` carrier, ``[7:4]`` symbol, ``[11:8]`` block
+exponent e (0 to 15), ``[63:32]`` noise variance sigma squared as an unsigned
+32-bit number in units of the squared input LSB. The noise variance is used
+only when irc=0. Other bits are ignored.
+
+A group with g REs consists of two channel beats, then two covariance beats
+when irc=1, then ceil(g/2) RE beats.
+
+* Channel beats hold h[r][l] for receive antenna r and layer l, 0 to 3 each,
+  as 16-bit two's complement I (low half) and Q (high half) of a 32-bit word.
+  Word k = 4r + l sits at bits ``[32k+31:32k]`` of the 512-bit concatenation
+  of the two beats, first beat low. Rows and columns beyond rx and layers are
+  ignored.
+* Covariance beats hold the upper triangle of the 4x4 Hermitian noise
+  covariance in units of the squared input LSB. The first beat holds the
+  diagonal d0 to d3 as unsigned 32-bit words at ``[31:0]`` to ``[127:96]``,
+  then the off-diagonal entries (0,1) and (0,2). The second beat holds (0,3),
+  (1,2), (1,3) and (2,3). Each off-diagonal entry is a 64-bit field with the
+  32-bit two's complement real part low and the imaginary part high. Entries
+  beyond rx are ignored.
+* RE beats hold two REs, the first at ``[127:0]``. An RE holds the received
+  sample of antenna r at ``[32r+31:32r]``, I low and Q high, 16-bit two's
+  complement. The last RE beat of a group with odd g carries one RE, and its
+  upper half is ignored.
+
+Each received sample is scaled by 2 to the power e and saturated to 16 bits.
+An RE is saturated when any I or Q sample of its first rx antennas equals
+-32768 or +32767 at the input or saturates in the scaling. Saturated REs are
+counted when they leave the block and their LLRs are attenuated.
+
+Matching headers to descriptors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A header beat is matched against the queue of its carrier, oldest first, by
+symbol number. The first queued descriptor with that symbol becomes the
+packet's job and leaves the queue. Each descriptor queued ahead of it also
+leaves the queue and is closed out as num_re erased REs, counting one framing
+error each. A header whose carrier is not built, or which matches no queued
+descriptor, starts a dropped packet. Its beats are discarded up to and
+including TLAST and one framing error is counted for the carrier (the block
+framing counter for a carrier that is not built).
+
+Framing errors
+~~~~~~~~~~~~~~
+
+The descriptor fixes the expected beat sequence exactly. Every deviation is
+handled as follows, and every case counts one framing error on the job's
+carrier unless stated.
+
+* A header beat while a symbol is open closes that symbol. Its missing REs
+  are erased and the new header is processed normally.
+* A channel, covariance or RE beat whose kind or group index is not the one
+  expected drops the rest of the packet. The beat and every beat after it up
+  to and including TLAST are discarded, and the missing REs are erased.
+* TLAST on a beat before the last expected RE beat ends the symbol after
+  that beat. The missing REs are erased.
+* A symbol whose last expected RE beat lacks TLAST is complete. The beats
+  that follow it are discarded up to and including TLAST.
+* Beats that arrive with no open packet, after reset or after a dropped
+  packet ended, are discarded up to and including TLAST and count once in
+  the block framing counter.
+
+A header beat ends every drop state (excess beats, a dropped packet, an
+aborted packet, beats after reset) and starts a new packet, so an error on
+one carrier never consumes a packet of the other.
+
+The input is never stalled by an error. Every queued descriptor therefore
+produces exactly num_re output REs unless its carrier is aborted.
+
+Output stream
+-------------
+
+Each RE produces layers x qam LLR bytes. Within an RE the bytes are ordered
+by layer, then by bit index b0 to b(qam-1) of the TS 38.211 modulation
+mapping, and a positive LLR favours the bit value 0. The REs of one symbol of
+one carrier are packed back to back in subcarrier order into a packet of
+32-byte beats, byte 0 in ``TDATA[7:0]``. A new symbol always starts a new
+beat. The last beat of a symbol carries ``TLAST`` and may be partial.
+
+=====================  ==================================================
+Field                  Meaning
+=====================  ==================================================
+``TKEEP``              Valid bytes, always the low bytes of the beat
+``TID``                Carrier
+``TUSER[3:0]``         Symbol
+``TUSER[15:4]``        Subcarrier of the RE that owns byte 0
+``TUSER[21:16]``       Index of byte 0 within that RE's LLR bytes
+``TUSER[22]``          Abort flag
+=====================  ==================================================
+
+Beats of the two carriers may interleave in any order. Within one carrier the
+beats come in symbol order as the headers arrived, and every symbol ends with
+TLAST. An erased RE produces zero bytes.
+
+The sink may hold ``TREADY`` low at any time. While ``TVALID`` is high and
+``TREADY`` is low the beat and all output fields stay stable.
+
+Abort
+-----
+
+Writing 1 to bit c of ``ABORT`` aborts carrier c:
+
+* its descriptor queue is emptied,
+* the packet of carrier c being received, if any, is dropped up to and
+  including its TLAST or the next header beat, without a framing error,
+* every RE of carrier c's earlier jobs that has not yet left is discarded,
+* if carrier c's output packet is open (a beat of a symbol was sent without
+  TLAST), one beat with ``TKEEP`` zero, ``TDATA`` zero, ``TLAST`` high, the
+  abort flag set, the open symbol in ``TUSER[3:0]`` and zero in the other
+  ``TUSER`` fields closes it.
+
+Carrier c's output thus holds a prefix of the expected REs, in order, and
+then at most one abort beat. Its RE-level counters count exactly the REs that
+left. The other carrier is neither stalled nor altered, and its output is
+bit-identical to a run without the abort. ``ABORT`` bit c reads 1 until the
+input packet is closed and the output flush is finished, and then cause 6 of
+the carrier sets. Descriptors pushed after the abort write are kept and used
+normally. Writing ``ABORT`` while the abort of the same carrier is still in
+progress aborts again.
+
+Ordering and collisions
+-----------------------
+
+* A counter cleared by software in the same cycle as an event keeps that
+  cycle's events. An ``IRQ_STATUS`` bit cleared and set in one cycle stays
+  set.
+* A push and a header beat of the same carrier in the same cycle: the header
+  sees the queue without the new entry.
+* An abort and a header beat of the same carrier in the same cycle: the
+  header's packet is dropped.
+* Output beats of different carriers are in free order. Within a carrier the
+  order is fixed as above.

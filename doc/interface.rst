@@ -277,8 +277,8 @@ A header beat ends every drop state (excess beats, a dropped packet, an
 aborted packet, beats after reset) and starts a new packet, so an error on
 one carrier never consumes a packet of the other.
 
-The input is never stalled by an error. Every queued descriptor therefore
-produces exactly num_re output REs unless its carrier is aborted.
+Every queued descriptor therefore produces exactly num_re output REs unless
+its carrier is aborted.
 
 Output stream
 -------------
@@ -304,6 +304,12 @@ Field                  Meaning
 Beats of the two carriers may interleave in any order. Within one carrier the
 beats come in symbol order as the headers arrived, and every symbol ends with
 TLAST. An erased RE produces zero bytes.
+
+An RE leaves the block when the beat that carries its last LLR byte is
+accepted. The RE-level counters (``CNT_SAT``, ``CNT_RANK`` and ``CNT_CAP``)
+count REs as they leave. ``CNT_RANK`` counts a group once, at the first
+non-erased RE of the group, when any of the group's layers is rank flagged.
+An erased RE is never saturated and never hits its cap.
 
 The sink may hold ``TREADY`` low at any time. While ``TVALID`` is high and
 ``TREADY`` is low the beat and all output fields stay stable.
@@ -334,6 +340,8 @@ progress aborts again.
 Ordering and collisions
 -----------------------
 
+* An abort takes effect in the cycle its ``ABORT`` write completes. A push
+  takes effect in the cycle after its ``PUSH`` write completes.
 * A counter cleared by software in the same cycle as an event keeps that
   cycle's events. An ``IRQ_STATUS`` bit cleared and set in one cycle stays
   set.

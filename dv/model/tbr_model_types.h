@@ -4,6 +4,10 @@
 
 #include <stdint.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define TBR_MAX_LAYERS_ANY 4
 #define TBR_MAX_LEVELS_ANY 8
 #define TBR_MAX_RX 4
@@ -102,5 +106,43 @@ typedef struct {
   int nbytes;
   int8_t llr[TBR_MAX_LLR_BYTES];
 } tbr_llr_rec;
+
+/* INPUT RECORDS: grp_rec_t and re_rec_t */
+typedef struct {
+  uint32_t diag[TBR_MAX_RX];                    /* unsigned */
+  int32_t off_re[6], off_im[6];                 /* (0,1) (0,2) (0,3) (1,2) (1,3) (2,3) */
+} tbr_cov;
+
+typedef struct {
+  tbr_job job;
+  int group_id;
+  int32_t h_re[TBR_MAX_RX][TBR_MAX_LAYERS_ANY];   /* h[rx][layer], s16 */
+  int32_t h_im[TBR_MAX_RX][TBR_MAX_LAYERS_ANY];
+  tbr_cov cov;
+  uint32_t sigma2;
+} tbr_grp;
+
+typedef struct {
+  tbr_job job;
+  tbr_re_pos pos;
+  int32_t y_re[TBR_MAX_RX], y_im[TBR_MAX_RX];     /* s16 */
+} tbr_re;
+
+/* SORTED DECOMPOSITION: qr_rec_t */
+typedef struct {
+  tbr_job job;
+  int group_id;
+  int32_t r_diag[TBR_MAX_LAYERS_ANY];
+  int32_t r_off_re[TBR_MAX_LAYERS_ANY][TBR_MAX_LAYERS_ANY];  /* [k][j], j > k */
+  int32_t r_off_im[TBR_MAX_LAYERS_ANY][TBR_MAX_LAYERS_ANY];
+  int32_t g_re[TBR_MAX_LAYERS_ANY][TBR_MAX_RX];             /* g[k][rx] */
+  int32_t g_im[TBR_MAX_LAYERS_ANY][TBR_MAX_RX];
+  int perm[TBR_MAX_LAYERS_ANY];
+  int rank[TBR_MAX_LAYERS_ANY];
+} tbr_qr_rec;
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif

@@ -49,9 +49,10 @@ Port               Dir   Width    Description
 Reset
 -----
 
-There is one clock domain, so a reset always resets the whole block. While
-``i_rst_n`` is low, ``o_s_tready``, ``o_pready``, ``o_m_tvalid`` and ``o_irq``
-are low, and no transfer is accepted on any port. Reset clears every register
+There is one clock domain, so a reset always resets the whole block. From
+the first rising clock edge with ``i_rst_n`` low until ``i_rst_n`` rises,
+``o_s_tready``, ``o_pready``, ``o_m_tvalid`` and ``o_irq`` are low, and no
+transfer is accepted on any port. Reset clears every register
 to the value given in the register map, empties both descriptor queues, sets
 both abort epochs to zero and discards every job, RE and output beat in
 flight. No abort beat is sent for an output packet cut by reset.
@@ -86,7 +87,7 @@ Offset   Name             Access  Reset       Fields
                                               while the abort of carrier c is in progress
 0x010    ``IRQ_STATUS``   W1C     0           Sticky interrupt causes, see below
 0x014    ``IRQ_ENABLE``   RW      0           Enable per cause, same layout
-0x018    ``CNT_BLOCK``    RC      0           Block framing errors
+0x018    ``CNT_BLOCK``    WC      0           Block framing errors
 =======  ===============  ======  ==========  ==============================================
 
 ``BUILD`` fields: ``[7:0]`` engines, ``[10:8]`` maximum layers, ``[15:12]``
@@ -130,14 +131,14 @@ Offset   Name             Access  Reset   Fields
 0x10     ``PUSH_STATUS``  RO      0       ``[3:0]`` reject code of the last push, 0 if
                                           it was queued
 0x14     ``QUEUE``        RO      0       ``[3:0]`` descriptors queued
-0x20     ``CNT_REJECT``   RC      0       Rejected descriptors
-0x24     ``CNT_FRAMING``  RC      0       Framing errors
-0x28     ``CNT_SAT``      RC      0       Saturated REs
-0x2C     ``CNT_RANK``     RC      0       Rank-deficient groups
-0x30     ``CNT_CAP``      RC      0       Searches that hit their cap
+0x20     ``CNT_REJECT``   WC      0       Rejected descriptors
+0x24     ``CNT_FRAMING``  WC      0       Framing errors
+0x28     ``CNT_SAT``      WC      0       Saturated REs
+0x2C     ``CNT_RANK``     WC      0       Rank-deficient groups
+0x30     ``CNT_CAP``      WC      0       Searches that hit their cap
 =======  ===============  ======  ======  ==============================================
 
-Counters (access RC) are 32 bits and saturate at 0xFFFF_FFFF. A write of any
+Counters (access WC, write clears) are 32 bits and saturate at 0xFFFF_FFFF. A write of any
 value clears the counter. Events counted in the same cycle as the clearing
 write are added to the cleared value, so none is lost. Likewise an
 ``IRQ_STATUS`` bit that is cleared and set in the same cycle stays set.

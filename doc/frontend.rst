@@ -1,0 +1,252 @@
+Tiburon-MIMO front end
+======================
+
+The front end is two units. tbr_cmd is the APB4 register slave, which checks
+and queues descriptors, keeps the abort epochs, the counters and the
+interrupt. tbr_ing parses the input stream against the queued descriptors and
+turns it into group and RE records for tbr_irc. The register map, the stream
+formats, the reject table and the framing rules are in the interface note.
+These notes add the timing and the decisions a reference model or a testbench
+needs beyond it.
+
+Register slave
+--------------
+
+Transfer timing
+~~~~~~~~~~~~~~~
+
+tbr_cmd decodes the address in the setup phase and registers the decode.
+Every access except a write to ``PUSH`` has ``PREADY`` high in its first
+access-phase cycle. A write to ``PUSH`` holds ``PREADY`` low for exactly 12
+access-phase cycles and completes in the 13th. ``PREADY`` and ``PSLVERR`` are
+low outside the access phase.
+
+* A read returns the register as it stands in the completing cycle, so it
+  does not yet include that cycle's events.
+* A write takes effect at the end of the completing cycle. Its result is seen
+  by a read or by the other units from the next cycle on.
+* An access phase whose setup phase fell in reset is decoded in its first
+  access cycle and completes one cycle later.
+
+Write strobes and reserved bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ================================================================
+Register kind          Effect of ``PSTRB``
+=====================  ================================================================
+RW (``DESC0`` to       Only bytes with their strobe set are written
+``DESC2``,
+``IRQ_ENABLE``)
+W1C (``IRQ_STATUS``)   Only ones in strobed bytes clear
+RW1S (``ABORT``)       The abort bits sit in byte 0 and need ``PSTRB[0]``
+WC counters            Any write clears, whatever ``PSTRB`` holds
+``PUSH``               Any write pushes, whatever ``PSTRB`` holds
+=====================  ================================================================
+
+Bits outside the fields of ``DESC0`` to ``DESC2`` and ``IRQ_ENABLE`` are not
+stored and read as zero. An address whose two low bits are not zero is not a
+listed address and completes with ``PSLVERR``.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+The field rules are evaluated from the staging registers, which cannot change
+while a push is in progress. The divisibility rule uses a restoring remainder
+of num_re by group, one bit of num_re a cycle over the 12 waiting cycles, so
+no divider is needed. In the completing cycle the first failing rule of the
+reject table gives the code, and at the end of that cycle:
+
+* ``PUSH_STATUS`` takes the code (0 when queued),
+* a rejected push adds one to ``CNT_REJECT`` and sets cause 0,
+* a queued push appends the staging fields to the queue.
+
+The full rule sees the queue as it stands at the start of the completing
+cycle. A pop by tbr_ing in that same cycle does not make room, so a push to a
+queue of 8 is rejected even if an entry leaves in that cycle.
+
+Descriptor queue
+~~~~~~~~~~~~~~~~
+
+Each carrier has an 8-entry queue, oldest first, shown whole to tbr_ing as
+``desc_view_t``. tbr_ing pops entry 0 with ``i_desc_pop``, at most once a
+cycle per carrier. A queued descriptor is visible from the cycle after its
+push completes. The ``QUEUE`` register counts the entries.
+
+The job index of entry 0 is the parity of the number of entries popped from
+that carrier since reset. Entries removed by an abort are not popped and do
+not change it.
+
+Abort
+~~~~~
+
+A write of 1 to ``ABORT`` bit c has these effects in the completing cycle
+(cycle t):
+
+* ``o_abort[c]`` is high for cycle t only,
+* at the end of cycle t the epoch of c advances by one (modulo 8) and the
+  queue of c is emptied,
+* ``ABORT`` bit c reads 1 from cycle t + 1.
+
+Bit c returns to 0 once tbr_ing and tbr_egr have both reported the abort done.
+A report in cycle t counts. The bit is cleared at the end of the first cycle
+after t by which both reports have arrived, and cause 6 sets in that cycle, so
+the bit reads 1 for at least one cycle. A second abort of c before then
+restarts the wait, and only reports from its own cycle on count. tbr_ing
+reports in cycle t + 1, because it closes every open item of c at the end of
+cycle t.
+
+Counters and interrupt
+~~~~~~~~~~~~~~~~~~~~~~
+
+================  ===================================  ======================
+Counter           Incremented by                       Cause
+================  ===================================  ======================
+``CNT_REJECT``    a rejected push, in its completing   0
+                  cycle
+``CNT_FRAMING``   tbr_ing, at most 1 a cycle           1
+``CNT_SAT``       tbr_egr, REs leaving, up to 31 a     2
+                  cycle
+``CNT_RANK``      tbr_egr, groups counted at their     3
+                  first RE
+``CNT_CAP``       tbr_egr, REs that hit their cap      4
+(none)            non-positive pivot from tbr_irc      5
+(none)            abort finished                       6
+``CNT_BLOCK``     tbr_ing, at most 1 a cycle           bit 16
+================  ===================================  ======================
+
+A cause bit sets in every cycle with a non-zero increment, even when its
+counter has saturated. A cause is visible in ``IRQ_STATUS`` from the next
+cycle, and ``o_irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
+
+Input parser
+------------
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+tbr_ing holds at most one open symbol. A header beat is matched in the cycle
+it is accepted, and when the match is entry 0 of the queue that entry is
+popped in the same cycle, so a packet costs no idle cycle. The expected beats
+then follow as in the interface note, checked one a cycle for kind and for
+group index (``TUSER[5:2]`` equal to the group count within the symbol,
+modulo 16).
+
+The job carries:
+
+* the carrier and the descriptor of the matched entry,
+* the job index of entry 0 in the cycle it is popped,
+* the epoch of the carrier in the cycle the header is accepted.
+
+Records
+~~~~~~~
+
+A group record is built from the two channel beats, the two covariance beats
+when irc=1 and the header. It leaves on ``o_grp`` together with the first RE
+of the group, which has ``grp_first`` set. Both handshakes are raised in the
+same cycle, complete independently, and no later RE is offered until both
+have completed. A group whose first RE beat never arrives produces no group
+record.
+
+========================  ==========================================================
+Record field              Value
+========================  ==========================================================
+``job``                   Job of the symbol. Erased REs of an entry closed out
+                          ahead of a match carry that entry's descriptor, its job
+                          index and the epoch of the header
+``group_id``              Count of group records emitted since reset, over both
+                          carriers, modulo 16
+``h[r][l]``               Channel word 4r + l. Zero for r at or above rx, or l at
+                          or above layers
+``cov``                   Covariance as received when irc=1, zero when irc=0.
+                          ``diag[i]`` is d_i and ``off`` holds (0,1) (0,2) (0,3)
+                          (1,2) (1,3) (2,3) at indices 0 to 5. Entries with a
+                          row or column at or above rx are zero
+``sigma2``                Header noise variance, also when irc=1
+``pos.sc``                first_sc plus the RE index within the symbol
+``pos.last``              Set on RE num_re - 1
+``pos.grp_first``         Set on the first RE of a group that arrived
+``pos.group_id``          The group record's id. Zero on erased REs
+``pos.sat``               Saturation flag, below. Zero on erased REs
+``y[r]``                  Scaled sample of antenna r. Zero for r at or above rx
+                          and on erased REs
+========================  ==========================================================
+
+Block exponent and saturation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only the received samples are scaled by 2^e. H, the covariance and sigma
+squared pass unscaled. Each I and Q value is shifted left by e and clipped to
+-32768 and +32767. An RE is saturated when one of the I or Q values of its
+first rx antennas is -32768 or +32767 at the input, or is clipped by the
+shift. A value that reaches -32768 exactly through the shift (-16384 with
+e = 1) is not clipped and does not set the flag.
+
+Order of close-outs and framing counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Erased REs are issued one a cycle, in subcarrier order, behind every record
+already issued, and ``TREADY`` is low while they are issued. A header beat of
+carrier c accepted while a symbol of carrier a is open is handled in this
+order:
+
+#. One framing error is counted on a, and a's missing REs are issued erased.
+#. If carrier c is not built, ``CNT_BLOCK`` counts one and the packet is
+   dropped.
+#. If no entry of c's queue matches, one framing error is counted on c and
+   the packet is dropped. The queue is left as it is.
+#. Every entry ahead of the match is popped in turn. Each pop counts one
+   framing error on c and is followed by the entry's num_re erased REs.
+#. The matched entry is popped and becomes the job. The next beat is
+   accepted in the cycle after this pop at the earliest.
+
+Steps 2 to 5 use the match found in the cycle the header was accepted. With
+no open symbol, steps 2 to 5 start in that cycle.
+
+tbr_ing registers its framing pulses, so every framing error reaches tbr_cmd
+one cycle after the beat or step that caused it. The cases inside a symbol
+are handled as follows:
+
+==================================  =============================================
+Beat                                Handling
+==================================  =============================================
+Kind or group index not expected    Beat dropped, missing REs erased, rest of the
+                                    packet dropped unless the beat has TLAST
+TLAST before the last expected      Beat used, missing REs erased
+RE beat
+Last expected RE beat without       Symbol complete, following beats dropped up
+TLAST                               to TLAST or a header, no further count
+Header with TLAST that matches      Job popped, then closed with num_re erased
+                                    REs and one more framing error
+==================================  =============================================
+
+A non-header beat with no open symbol and no drop in progress counts one in
+``CNT_BLOCK``. It and the beats after it are dropped up to TLAST or a header.
+
+Abort in the parser
+~~~~~~~~~~~~~~~~~~~
+
+At ``i_abort[c]`` in cycle t tbr_ing does the following, and nothing else
+changes:
+
+* An open symbol of c is closed without erased REs and without a framing
+  count. A non-header beat accepted in cycle t for it is dropped, and unless
+  it has TLAST the rest of the packet is dropped up to TLAST or a header.
+* Erased REs still to be issued for c are not issued.
+* A header of c that is waiting for its steps, or accepted in cycle t, has
+  its packet dropped without a count. Its queue entries are gone with the
+  abort.
+* Work for the other carrier goes on, so a close-out of a's symbol continues
+  when only c is aborted.
+
+``o_abort_done[c]`` pulses in cycle t + 1. Records of c issued before the
+abort carry the old epoch and are discarded downstream.
+
+Rate
+~~~~
+
+tbr_ing accepts one beat a cycle. It holds ``TREADY`` low only while erased
+REs or header steps are being issued, while the group output buffer (two
+records) is full, or while the RE buffer (8 records, written two a cycle and
+read one a cycle) could not take a further beat. At group 4 and 0.5 RE a
+cycle ``TREADY`` therefore stays high while tbr_irc takes one RE record a
+cycle. A beat accepted in cycle t can be offered as a record in cycle t + 2.

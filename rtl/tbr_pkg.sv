@@ -42,7 +42,6 @@ package tbr_pkg;
   localparam int MAX_SC = 3276;
 
   // WIDTHS
-  localparam int CARRIER_W = 1;
   localparam int SYMBOL_W = 4;
   localparam int SC_W = 12;
   localparam int NUM_RE_W = 12;
@@ -60,11 +59,9 @@ package tbr_pkg;
   localparam int SIGMA2_W = 32;
   localparam int SAMPLE_W = 16;
   localparam int COV_W = 32;
-  localparam int LAT_W = 16;  // lattice values in noise-normalized units
-  localparam int LAT_FRAC = 6;
+  localparam int LAT_W = 16;  // noise-normalized lattice values, Q9.6
   localparam int PAM_W = PAM_BITS + 1;  // odd-integer PAM symbol, signed
-  localparam int METRIC_W = 24;  // unsigned, saturating
-  localparam int METRIC_FRAC = 4;
+  localparam int METRIC_W = 24;  // unsigned Q20.4, saturating
   localparam int TIE_W = 9;
   localparam int USED_W = 7;  // slots used by one search
   localparam int LEAF_CNT_W = $clog2(LEAF_MAX + 1);

@@ -1,0 +1,393 @@
+QR and rotation units
+=====================
+
+tbr_qr turns each channel group into a noise-normalized upper-triangular
+problem. It takes the group's H and sigma squared, forms the augmented matrix
+[H; sigma I] in lattice units, and reduces it with a sorted Givens QR built
+from CORDIC stages. It emits R scaled by c_M / sigma, the rotation
+G = Q1^H / sigma, the column permutation and the rank flags. tbr_rot multiplies
+every RE's received vector by its group's G and hands the RE on with its
+group's R.
+
+Both units are fixed point throughout, and the reference model must match
+them bit for bit. Every integer step is therefore given below. Unless stated
+otherwise, ``>>>`` is an arithmetic right shift of a two's complement value
+(floor), ``rnd(x, n)`` is ``(x + 2^(n-1)) >>> n`` (round half up), and
+``sat16(x)`` clamps x to [-32768, 32767].
+
+Ports
+-----
+
+===============  ===  ==============  ==========================================
+Port             Dir  Type            Description
+===============  ===  ==============  ==========================================
+``i_grp_valid``  in   logic           A group is offered by tbr_irc
+``o_grp_ready``  out  logic           tbr_qr takes the group
+``i_grp``        in   ``grp_rec_t``   H, sigma squared and the job sideband
+``o_qr_valid``   out  logic           A decomposition is offered to tbr_rot
+``i_qr_ready``   in   logic           tbr_rot takes the decomposition
+``o_qr``         out  ``qr_rec_t``    R, G, permutation and rank flags
+``i_re_valid``   in   logic           An RE is offered by tbr_irc (tbr_rot)
+``o_re_ready``   out  logic           tbr_rot takes the RE
+``i_re``         in   ``re_rec_t``    Received samples of one RE
+``o_lat_valid``  out  logic           An RE in lattice form is offered
+``i_lat_ready``  in   logic           tbr_disp takes it
+``o_lat``        out  ``lat_rec_t``   y-hat with the group's R, perm and rank
+===============  ===  ==============  ==========================================
+
+Both units also have ``i_clk`` and ``i_rst_n``. Every handshake follows the
+rule of the design note: a record moves when valid and ready are both high,
+and an offered record is held stable until it moves.
+
+Rates and latency
+-----------------
+
+tbr_qr accepts a group at most once every 8 cycles and, when it is fed that
+fast and its output is taken, it accepts one every 8 cycles with no cycle lost
+between groups, symbols or jobs. The datapath is one fixed-latency pipeline.
+The only stall is a full output FIFO (two records), which freezes the whole
+pipeline until tbr_rot takes a record. The latency from the cycle a group is
+taken to the cycle its record is first offered is 305 cycles in the large
+build and 157 cycles in the small build.
+
+tbr_rot rotates one RE every 2 cycles in the large build (0.5 RE a cycle) and
+one every cycle in the small build, using 8 complex multiply-accumulates a
+cycle. Erased REs pass at one a cycle. Its latency is 9 cycles in the large
+build and 8 in the small build, from the cycle an RE is issued to the cycle
+its record is offered.
+
+While ``i_rst_n`` is low, ``o_grp_ready``, ``o_qr_ready`` and ``o_re_ready``
+are low and both units drop every group and RE they hold. They take traffic
+again in the first cycle after reset.
+
+Number formats
+--------------
+
+================================  ===================  =========================
+Quantity                          Format               Meaning of one LSB
+================================  ===================  =========================
+H, received sample                s16                  Input LSB
+sigma squared                     u32                  Squared input LSB
+Internal data column entry        s28                  2^-(12+b[l]) lattice unit
+Internal G column entry           s28                  see G format
+Column key                        u54                  2^-26 lattice unit squared
+Side value, R and G before gain   s16                  see below
+``r_diag``, ``r_off``, y-hat      s16, Q9.6            2^-6 lattice unit
+``g`` mantissa                    s16                  see G format
+================================  ===================  =========================
+
+A lattice unit is the unit of the noise-normalized problem: an odd-integer
+PAM symbol s is received as R s plus noise of unit complex variance.
+
+Per-QAM constants
+~~~~~~~~~~~~~~~~~
+
+The job's ``qam`` field selects three constants. CM is round(2^16 c_M),
+MC is ``(CM + 8) >> 4`` (c_M in internal units) and RTH is
+round(80 c_M), the rank threshold of r/sigma = 1.25 in Q9.6. Any qam value
+other than 2, 4, 6 or 8 uses the 1024-QAM row.
+
+=====  ===========  =====  ====  ===
+qam    c_M          CM     MC    RTH
+=====  ===========  =====  ====  ===
+2      1/sqrt(2)    46341  2896  57
+4      1/sqrt(10)   20724  1295  25
+6      1/sqrt(42)   10112  632   12
+8      1/sqrt(170)  5026   314   6
+10     1/sqrt(682)  2510   157   3
+=====  ===========  =====  ====  ===
+
+Decomposition
+-------------
+
+The decomposition works on a matrix of 8 rows and NCOL = MAX_LAYERS + MAX_RX
+columns (8 in the large build, 6 in the small). Columns 0 to MAX_LAYERS-1 are
+the data columns, one per original layer. Column MAX_LAYERS + r is the G
+column of receive antenna r. Below, L is the job's ``layers``, X its ``rx``
+and ML, MR the build's MAX_LAYERS and MAX_RX.
+
+Noise level and scale factor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+1. The noise variance is clamped to a floor of 16, zero included:
+   ``s2 = max(sigma2, 16)``.
+2. ``z`` is the number of leading zeros of s2 as a 32-bit word (0 to 27) and
+   ``e = z >> 1`` (0 to 13). ``m = s2 << 2e`` lies in [2^30, 2^32).
+3. The table index is ``i = m >> 24`` (64 to 255) and
+   ``T = RSQRT[i]``, where
+   ``RSQRT[i] = floor(2^14 / sqrt((i + 0.5) / 256) + 0.5)`` evaluated in IEEE
+   double precision (16400 to 32641). T approximates 2^(30-e) / sigma within
+   0.4%.
+4. ``S = CM * T`` (unsigned, below 2^31) and ``S16 = rnd(S, 16)``. S16
+   approximates 2^(30-e) c_M / sigma.
+5. Each data column l gets b[l] extra fraction bits, as many as its entries
+   allow, so that a weak column keeps its precision next to a strong one.
+   ``nh[l]`` is the bit length of the bitwise OR of the magnitudes ``|re|``
+   and ``|im|`` of the used entries h[r][l], r < X (with
+   ``|-32768| = 32768``), and ``ns`` the bit length of S16. The bit length of
+   0 is 0. Then ``b[l] = max(0, min(40 - nh[l] - ns - e, 10, 17 - e))``.
+   Because a rotation acts on every column separately, each column can keep
+   its own scale.
+
+The table is ``rtl/tbr_qr_rsqrt.sv``, generated by ``rtl/gen/gen_rsqrt.py``.
+
+Initial matrix
+~~~~~~~~~~~~~~
+
+Every entry is complex with s28 real and imaginary parts. All entries not set
+below are zero.
+
+* Data column l < L, row r < X:
+  ``a = clamp(rnd(h[r][l] * S16, 18 - e - b[l]), -(2^22 - 1), 2^22 - 1)``, for
+  the real and imaginary parts separately. The product of the s16 sample and
+  the unsigned S16 is exact.
+* Data column l < L, row MR + l: real part ``MC << b[l]``, imaginary part 0.
+* G column ML + r with r < X, row r: real part ``T << 5``, imaginary part 0.
+
+Entries of H with r >= X or l >= L are ignored, so unused antennas and layers
+cannot affect the result. In the small build rows 6 and 7 start at zero.
+
+Steps
+~~~~~
+
+The decomposition runs ML steps, k = 0 to ML-1. Step k takes a pivot column,
+rotates every column with the rotations that reduce the pivot column to its
+row 0, and then retires row 0. Every column keeps a side value ``sv[c][k]``
+taken from its row 0 at the end of step k.
+
+**Column keys.** At the start of step k every data column c not yet taken as
+a pivot gets a key. If c >= L the key is 2^54 - 1. Otherwise, with
+``q(x) = clamp(x >>> 9, -32767, 32767)``, the key is
+``(sum over all 8 rows of q(re)^2 + q(im)^2) << 2 (10 - b[c])``. The sum is
+exact and stays below 2^34, and the shift brings every column to the common
+scale of 2^-26 lattice unit squared, so the key is a u54. The entries of a
+column never exceed 2^23.5 in its own scale, so q does not clip.
+
+**Pivot.** The pivot p is the data column not yet taken with the smallest
+key, the lowest column index on equal keys. ``perm[k] = p``. Unused layers
+therefore always come last and in order, so ``perm[k] = k`` for k >= L.
+
+**Rotation.** Every column, the pivot included, is transformed by the same
+sequence of operations, each of which reads the pivot column's values at that
+point to set its directions. Each of the 8 rows is first rotated by its own
+phase (phase level), and then three real levels combine rows in pairs
+(row r with r+1 for even r, then r with r+2 for r in {0, 1, 4, 5}, then r with
+r+4 for r in {0, 1, 2, 3}). Each level has 14 micro-rotations, i = 0 to 13.
+
+* Phase level, pre-rotation of row r. With (x, y) the pivot's entry in
+  row r: if x >= 0 nothing changes. If x < 0 and y >= 0, every column's entry
+  (re, im) becomes (im, -re). If x < 0 and y < 0, it becomes (-im, re).
+* Phase level, micro-rotation i of row r. ``d = +1`` if the pivot's imaginary
+  part in row r is >= 0, else -1. Every column's entry becomes
+  ``re' = re + d * (im >>> i)`` and ``im' = im - d * (re >>> i)``, both
+  computed from the values before the micro-rotation.
+* Real level, micro-rotation i of the row pair (ra, rb). ``d = +1`` if the
+  real part of the pivot's row rb is >= 0, else -1. In every column, and
+  separately for the real parts and for the imaginary parts,
+  ``u' = u + d * (w >>> i)`` and ``w' = w - d * (u >>> i)``, where u is the
+  entry of row ra and w that of row rb.
+
+**Renormalization.** Every entry of every column becomes ``rnd(x, 3)``. The
+four levels have a CORDIC gain of A^4 with A = 1.646760254 (14 iterations), so
+each step scales the matrix by A^4 / 8 = 0.9192455.
+
+**Side values and row retirement.** For every column,
+``sv[c][k] = (sat16(rnd(re0, 6 + bc)), sat16(rnd(im0, 6 + bc)))`` where
+(re0, im0) is the column's row 0, bc is b[c] for a data column and 0 for a
+G column. Then rows 1 to 7 move up to rows 0 to 6 and row 7 becomes
+zero.
+
+After step k the pivot column holds r_kk (times the accumulated gain) in the
+real part of its side value, and every data column j taken later holds r_kj.
+The rows of a column after the last step are not used.
+
+Output scaling
+~~~~~~~~~~~~~~
+
+The side values of step k carry the gain (A^4 / 8)^(k+1). The gain constant
+of step k is ``C[k] = round(2^14 (8 / A^4)^(k+1))``:
+
+====  =====
+k     C[k]
+====  =====
+0     17823
+1     19389
+2     21092
+3     22945
+====  =====
+
+``fix(v, k) = sat16(rnd(v * C[k], 14))``, applied to the real and imaginary
+parts separately, removes it. The fields of the output record are:
+
+* ``r_diag[k] = fix(re of sv[perm[k]][k], k)`` for k < L, else 0.
+* ``r_off[k][j] = fix(sv[perm[j]][k], k)`` for k < j < L, else 0 (the
+  diagonal and the lower triangle are zero).
+* ``g[k][r] = fix(sv[ML + r][k], k)`` for k < L and r < X, else 0, with the
+  group shift inserted as given below.
+* ``perm[k]`` as chosen by the pivot rule.
+* ``rank[k] = 1`` when k < L and ``r_diag[k] < RTH``, else 0. Because the
+  augmented matrix gives r_kk >= sigma, a layer whose column is spanned by
+  the others has r/sigma close to 1. The threshold of 1.25 flags such a layer
+  and leaves weak but independent layers to the search, which handles them
+  better than an erasure.
+* ``job`` and ``group_id`` are copied from the input record.
+
+A scaled R entry larger than 512 lattice units saturates. This happens only
+at a signal-to-noise ratio so high that the search outcome does not change.
+
+G format
+~~~~~~~~
+
+G is stored in block-floating form. The mantissa ``g[k][r]`` approximates
+2^(29-e) times the true entry of Q1^H / sigma, and is below 2^14 in magnitude.
+The group shift e (0 to 13) is carried in the least significant bits of four
+entries that every job uses:
+
+==================  =========
+Bit                 Holds
+==================  =========
+``g[0][0].re[0]``   e bit 0
+``g[0][0].im[0]``   e bit 1
+``g[0][1].re[0]``   e bit 2
+``g[0][1].im[0]``   e bit 3
+==================  =========
+
+These four bits replace the mantissa LSB, and tbr_rot reads these four
+mantissas with bit 0 cleared.
+
+Rotation
+--------
+
+For a non-erased RE with received samples y[r] (s16, complex) and its group's
+record, with G' the mantissas with the four shift bits cleared:
+
+* ``acc_re[k] = sum over r < MR of (G'_re[k][r] * y_re[r] - G'_im[k][r] * y_im[r])``
+* ``acc_im[k] = sum over r < MR of (G'_re[k][r] * y_im[r] + G'_im[k][r] * y_re[r])``
+* ``y_hat[k] = sat16(rnd(acc, 23 - e))`` for the real and imaginary parts.
+
+The sums are exact (they fit in 34 bits). Because G is zero beyond the job's
+layers and antennas, y_hat is zero for k >= L and samples of unused antennas
+have no effect.
+
+The outgoing ``lat_rec_t`` carries the RE's ``job`` and ``pos``, the y-hat
+above and the group's ``r_diag``, ``r_off``, ``perm`` and ``rank`` as tbr_qr
+emitted them. An erased RE carries its ``job`` and ``pos`` and zero in every
+other field.
+
+Pairing groups and REs
+~~~~~~~~~~~~~~~~~~~~~~
+
+REs leave in the order they arrive. A non-erased RE with ``grp_first`` set
+takes the next decomposition from tbr_qr and waits until there is one. Any
+other non-erased RE uses the decomposition taken last. An erased RE takes
+none. The RE's ``group_id`` equals that of its decomposition, and the
+assertions check it.
+
+Structure
+---------
+
+tbr_qr
+~~~~~~
+
+* ``tbr_qr_scale`` takes the group, computes e, T, S16 and the column scales
+  in five stages and emits the 8 rows of one column per cycle, data columns
+  first. The group's sideband goes into a small FIFO that the output stage
+  reads.
+* ``tbr_qr_step`` is one step k, instantiated ML times. It writes the incoming
+  columns into a reorder RAM (4 groups of 8 columns in ``tbr_ram_1r1w``) and
+  computes each column's key on the way in. Once the keys of all candidate
+  columns are known it chooses the pivot, reads the pivot column out first and
+  then the others, and streams them through 58 pipeline stages: one
+  pre-rotation stage, 4 levels of 14 micro-rotation stages and the
+  renormalization. Each micro-rotation stage latches the pivot's directions as
+  the pivot passes, and the columns behind it use them. One micro-rotation is
+  a pair of shift-and-add operations, which fits a stage. A column's
+  metadata and side values ride beside its rows in a delay line, and a last
+  stage takes the side value and retires row 0.
+* ``tbr_qr_out`` collects the side values of the last step's columns, applies
+  the gain constants in one multiply stage and a rounding stage, forms the
+  rank flags and assembles the record into a 2-entry output FIFO.
+
+A group is streamed as a run of consecutive columns, so one group takes 8
+column slots of every step, which is the rate limit.
+
+tbr_rot
+~~~~~~~
+
+* The group store holds two decompositions. The next group's record lands
+  while the REs of the current one are rotated.
+* The RE wait buffer is a 256-entry FIFO of ``re_rec_t`` in ``tbr_ram_1r1w``.
+  REs arrive about one QR latency ahead of their decomposition, which at
+  0.5 RE a cycle is about 160 REs.
+* The multiplier array has 8 complex multipliers. In the large build an RE
+  uses it for two cycles (layers 0 and 1, then 2 and 3). The products are
+  summed in an adder tree, rounded and saturated, and the record goes into a
+  5-entry output FIFO. An RE is issued only when the FIFO will have room for
+  it, counting the REs still in the array, so the array itself never stalls.
+
+Verification
+------------
+
+The unit testbench in ``dv/qr/`` (``make test-qr``) drives tbr_qr and tbr_rot
+together, in both builds, and compares every bit of every decomposition and
+every lattice RE with the reference model. It runs random channels at every
+layer, antenna and QAM count, rank-2 channels at 4 layers, sigma squared of 0
+and of 2^32 - 1, tiny and full-scale entries, garbage in unused entries,
+erased REs, random stalls on both sides and a reset in mid-traffic.
+
+It also checks the design against a floating-point sorted MMSE QR written
+independently in C, taken in the design's column order. Groups with a scaled
+input entry beyond 1024 lattice units are left out, because the design clips
+those on purpose. Two checks follow, and neither applies to a group with a
+saturated R entry.
+
+* The forward check compares R and G entry by entry. It applies where the
+  largest R entry is at most 256 times the smallest diagonal, because in a
+  worse conditioned group the rows after a small diagonal are not determined
+  to the design's word length, in the float QR as much as in the design.
+* The backward check applies to every group and tests that the design's R
+  and G decompose the group's own matrix: R^H R against the Gram matrix of
+  [H; sigma I], and R^H (sigma G) against H^H, both scaled by c_M / sigma in
+  Q9.6.
+
+==============  ==============================================================
+Quantity        Tolerance (Q9.6 LSBs, r_max the group's largest R entry)
+==============  ==============================================================
+R, forward      4 plus 1% of r_max
+sigma G,        0.01 plus 2^-12 times r_max over the row's r_kk
+forward
+R^H R, (k, j)   2% of n_k n_j, plus 16 (n_k + n_j), plus 64, where n_k is the
+                norm of the design's R column k
+R^H (sigma G)   4 plus 1% of n_k
+Rank flags      equal wherever r_kk is further from RTH than 1.5 plus 1% of
+                RTH, 1% of r_kk and 2^-12 of r_max
+Column order    equal wherever every step's two smallest norms differ by 5%
+                and every r_kk is at least one lattice unit
+==============  ==============================================================
+
+The 2^-12 terms stand for a residual that is formed from columns r_max / r_kk
+times larger than itself, and the 1% terms mostly for the reciprocal square
+root table (0.4%).
+
+Results
+~~~~~~~
+
+Measured with ``make test-qr`` and with seeds 11, 33, 44, 55, 66 and 77 run
+by hand, in Verilator 5.052 with assertions on. Every decomposition and every
+lattice RE matched the reference model bit for bit in every run.
+
+===================================================  ===============  ===============
+Figure                                               Large build      Small build
+===================================================  ===============  ===============
+tbr_qr latency, group taken to record offered        305 cycles       157 cycles
+Group spacing when fed back to back                  8 cycles         8 cycles
+tbr_rot output rate, groups of 4 REs at full rate    0.50 RE/cycle    0.50 RE/cycle
+Worst forward R error (largest entry in its group)   145 LSB (35613)  114 LSB (29361)
+Worst forward sigma G error, against its tolerance   0.68             0.43
+Worst backward error, against its tolerance          0.79             0.70
+===================================================  ===============  ===============
+
+Not run yet: synthesis and timing of either unit, and the top-level tests.
+Yosys reads both units in both builds with no latch, loop, undriven or
+multiply driven net.
+

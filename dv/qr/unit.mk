@@ -1,0 +1,59 @@
+VERILATOR ?= verilator
+BUILD ?= build
+
+QR_TB := dv/qr/tbr_qr.vlt dv/qr/tbr_qr_tb.sv
+QR_RTL := rtl/tbr_pkg.sv rtl/tbr_qr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv \
+	rtl/tbr_qr_rsqrt.sv rtl/tbr_qr_scale.sv rtl/tbr_qr_cordic.sv rtl/tbr_qr_step.sv \
+	rtl/tbr_qr_out.sv rtl/tbr_qr.sv rtl/tbr_rot.sv
+QR_C := $(filter-out %_test.c,$(wildcard dv/model/*.c)) dv/qr/tbr_qr_float.c
+QR_JOBS ?= 2
+
+# Waived for the bench only: package parameters that other units use, and the
+# bench's blocking updates, declaration initial values and counters shared by
+# its monitors, which are intended.
+QR_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
+	-Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT -Wno-MULTIDRIVENPROC \
+	--build-jobs $(QR_JOBS) -j $(QR_JOBS) --top-module tbr_qr_tb \
+	-CFLAGS "-O0" -LDFLAGS -lm
+
+# The model is C and Verilator compiles its own sources as C++, so the model
+# and the float reference go into a library built with the C compiler first.
+QR_CC ?= gcc
+QR_LIB := $(BUILD)/qr/model/libtbr_qr_ref.a
+
+$(QR_LIB): $(QR_C) $(wildcard dv/model/*.h)
+	@mkdir -p $(BUILD)/qr/model
+	rm -f $(BUILD)/qr/model/*.o $@
+	for f in $(QR_C); do \
+	  $(QR_CC) -O1 -std=gnu11 -Idv/model -Iinclude \
+	    -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
+	    -c $$f -o $(BUILD)/qr/model/$$(basename $$f .c).o || exit 1; \
+	done
+	ar rcs $@ $(BUILD)/qr/model/*.o
+
+.PHONY: test-qr
+QR_SEEDS ?= 1 22
+
+test-qr: $(BUILD)/qr/large/Vtbr_qr_tb $(BUILD)/qr/small/Vtbr_qr_tb
+	@status=0; for b in large small; do for s in $(QR_SEEDS); do \
+	  log=$(BUILD)/qr/$$b-$$s.log; \
+	  $(BUILD)/qr/$$b/Vtbr_qr_tb +verilator+rand+reset+2 +seed=$$s > $$log 2>&1; \
+	  rc=$$?; echo "tbr_qr bench, $$b build, seed $$s:"; grep -v "^ " $$log | tail -12 | head -9; \
+	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || status=1; \
+	done; done; exit $$status
+
+# Verilator's own makefile does not see the library, so the old binary goes
+# first to force the link.
+$(BUILD)/qr/large/Vtbr_qr_tb: $(QR_TB) $(QR_RTL) $(QR_LIB)
+	@mkdir -p $(BUILD)/qr/large
+	rm -f $@
+	$(VERILATOR) $(QR_FLAGS) --Mdir $(BUILD)/qr/large $(QR_RTL) $(QR_TB) \
+	  $(abspath $(QR_LIB)) -o Vtbr_qr_tb
+
+$(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_RTL) $(QR_LIB)
+	@mkdir -p $(BUILD)/qr/small
+	rm -f $@
+	$(VERILATOR) $(QR_FLAGS) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/qr/small $(QR_RTL) \
+	  $(QR_TB) $(abspath $(QR_LIB)) -o Vtbr_qr_tb
+
+UNIT_TESTS += test-qr

@@ -101,7 +101,7 @@ R and y-hat              s16, 6 fraction   Noise-normalized lattice units
 PAM symbol               s6 (s5 small)     Odd integer, -31 to 31
 Metric                   u24, 4 fraction   Saturates at 2^24 - 1
                          bits
-LLR                      s8                Saturates at -128 and 127
+LLR                      s8                Symmetric, -127 to 127
 =======================  ================  ============================================
 
 tbr_qr scales R by c_M / sigma and G = Q1^H by 1 / sigma, where c_M is the QAM

@@ -1,0 +1,174 @@
+// Multiplication of one complex vector by a group's whitening matrix.
+module tbr_irc_apply
+  import tbr_pkg::*;
+  import tbr_irc_pkg::*;
+#(
+    parameter int SIDE_W = 1
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_enable,
+    input  logic                 i_valid,
+    input  logic                 i_whiten,
+    input  logic    [  RX_W-1:0] i_rx,
+    input  white_t               i_w,
+    input  cplx16_t [MAX_RX-1:0] i_x,
+    input  logic    [SIDE_W-1:0] i_side,
+    output logic                 o_valid,
+    output cplx16_t [MAX_RX-1:0] o_x,
+    output logic    [SIDE_W-1:0] o_side
+);
+
+  localparam int STAGES = 5;
+  localparam int PROD_W = 2 * SAMPLE_W;
+  localparam int TERM_W = PROD_W + 1;
+  localparam int HALF_W = PROD_W + 2;
+  localparam int ACC_W = PROD_W + 3;
+  localparam logic signed [ACC_W-1:0] HALF_LSB = ACC_W'(1) <<< (WHITE_FRAC - 1);
+  localparam logic signed [ACC_W-WHITE_FRAC-1:0] SAMPLE_MAX = (ACC_W - WHITE_FRAC)'(32767);
+  localparam logic signed [ACC_W-WHITE_FRAC-1:0] SAMPLE_MIN = -(ACC_W - WHITE_FRAC)'(32768);
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+
+  // Carried alongside the arithmetic
+  typedef struct packed {
+    logic                 whiten;
+    logic [RX_W-1:0]      rx;
+    cplx16_t [MAX_RX-1:0] x;
+    logic [SIDE_W-1:0]    side;
+  } carry_t;
+
+  logic   [STAGES-1:0]                  valid_r;
+  carry_t                               carry_r [STAGES];
+
+  // STAGE 1: PRODUCTS
+  // rr, ii, ri and ir products of w[i][j] and x[j], for j <= i
+  prod_t  [MAX_RX-1:0][MAX_RX-1:0][3:0] prod_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < MAX_RX; i++) begin
+        for (int j = 0; j < MAX_RX; j++) begin
+          if (j <= i) begin
+            prod_r[i][j][0] <= i_w[i][j].re * i_x[j].re;
+            prod_r[i][j][1] <= i_w[i][j].im * i_x[j].im;
+            prod_r[i][j][2] <= i_w[i][j].re * i_x[j].im;
+            prod_r[i][j][3] <= i_w[i][j].im * i_x[j].re;
+          end else begin
+            prod_r[i][j] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // STAGE 2: COMPLEX TERMS
+  logic signed [MAX_RX-1:0][MAX_RX-1:0][1:0][TERM_W-1:0] term_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < MAX_RX; i++) begin
+        for (int j = 0; j < MAX_RX; j++) begin
+          term_r[i][j][0] <= TERM_W'(prod_r[i][j][0]) - TERM_W'(prod_r[i][j][1]);
+          term_r[i][j][1] <= TERM_W'(prod_r[i][j][2]) + TERM_W'(prod_r[i][j][3]);
+        end
+      end
+    end
+  end
+
+  // STAGE 3: PAIR SUMS
+  logic signed [MAX_RX-1:0][1:0][1:0][HALF_W-1:0] half_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < MAX_RX; i++) begin
+        for (int part = 0; part < 2; part++) begin
+          half_r[i][0][part] <= HALF_W'($signed(
+              term_r[i][0][part]
+          )) + HALF_W'($signed(
+              term_r[i][1][part]
+          ));
+          half_r[i][1][part] <= HALF_W'($signed(
+              term_r[i][2][part]
+          )) + HALF_W'($signed(
+              term_r[i][3][part]
+          ));
+        end
+      end
+    end
+  end
+
+  // STAGE 4: ROW SUMS
+  logic signed [MAX_RX-1:0][1:0][ACC_W-1:0] acc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < MAX_RX; i++) begin
+        for (int part = 0; part < 2; part++) begin
+          acc_r[i][part] <= ACC_W'($signed(half_r[i][0][part])) +
+              ACC_W'($signed(half_r[i][1][part])) + HALF_LSB;
+        end
+      end
+    end
+  end
+
+  // STAGE 5: ROUNDING AND SATURATION
+  function automatic logic [SAMPLE_W-1:0] round_sample(input logic signed [ACC_W-1:0] acc);
+    logic signed [ACC_W-WHITE_FRAC-1:0] value;
+    value = (ACC_W - WHITE_FRAC)'(acc >>> WHITE_FRAC);
+    if (value > SAMPLE_MAX) begin
+      return SAMPLE_W'(32767);
+    end else if (value < SAMPLE_MIN) begin
+      return SAMPLE_W'(-32768);
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  cplx16_t [MAX_RX-1:0] out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < MAX_RX; i++) begin
+        if (carry_r[3].whiten && (RX_W'(i) < carry_r[3].rx)) begin
+          out_r[i].re <= round_sample(acc_r[i][0]);
+          out_r[i].im <= round_sample(acc_r[i][1]);
+        end else begin
+          out_r[i] <= carry_r[3].x[i];
+        end
+      end
+    end
+  end
+
+  // CONTROL AND CARRIED DATA
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else if (i_enable) begin
+      valid_r <= {valid_r[STAGES-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      carry_r[0] <= '{whiten: i_whiten, rx: i_rx, x: i_x, side: i_side};
+      for (int stage = 1; stage < STAGES; stage++) begin
+        carry_r[stage] <= carry_r[stage-1];
+      end
+    end
+  end
+
+  assign o_valid = valid_r[STAGES-1];
+  assign o_x     = out_r;
+  assign o_side  = carry_r[STAGES-1].side;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_known_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+  a_triangular :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_enable && i_valid && i_whiten |-> (i_w[0][1] == '0) && (i_w[0][2] == '0) &&
+      (i_w[0][3] == '0) && (i_w[1][2] == '0) && (i_w[1][3] == '0) && (i_w[2][3] == '0));
+`endif
+
+endmodule

@@ -1,0 +1,635 @@
+// Exact rescoring of a finished leaf list and max-log LLRs, one RE a cycle.
+module tbr_llr
+  import tbr_pkg::*;
+(
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
+    input  logic     [ NUM_ENGINES-1:0]              i_result_valid,
+    output logic     [ NUM_ENGINES-1:0]              o_result_ready,
+    input  result_t  [ NUM_ENGINES-1:0]              i_result,
+    input  logic                                     i_bypass_valid,
+    output logic                                     o_bypass_ready,
+    input  re_tag_t                                  i_bypass,
+    output logic                                     o_refund_valid,
+    output refund_t                                  o_refund,
+    output logic                                     o_llr_valid,
+    input  logic                                     i_llr_ready,
+    output llr_rec_t                                 o_llr
+);
+
+  // CONSTANTS
+  localparam int REQUESTERS = NUM_ENGINES + 1;  // engines, then the bypass
+  localparam int REQ_W = $clog2(REQUESTERS);
+  localparam int SQ_W = 2 * PAM_W - 1;
+  localparam int NORM_W = 14;
+  localparam int K_W = 16;
+  localparam int PROD_W = 30;
+  localparam int CORR_W = 21;
+  localparam int RESCORE_W = 30;
+  localparam int DIFF_W = 18;
+  localparam int ROUND_W = DIFF_W + 1;
+  localparam int MAG_W = 7;
+  localparam int ATT_SHIFT = 2;
+  localparam int QUARTERS = 4;
+  localparam int QUARTER = LEAF_MAX / QUARTERS;
+  localparam int LAST = 12;  // stage that feeds the output FIFO
+  localparam int SIZE_W = LAYER_W + QAM_W;
+  localparam logic [DIFF_W-1:0] DIFF_MAX = '1;
+  localparam logic [MAG_W-1:0] MAG_MAX = '1;
+
+  typedef logic [MAX_LEVELS-1:0][PAM_W-1:0] path_t;
+  typedef logic [MAX_LEVELS-1:0][SQ_W-1:0] squares_t;
+  typedef logic [MAX_LAYERS-1:0][MAX_QAM_BITS-1:0] labels_t;
+  typedef logic signed [RESCORE_W-1:0] rescore_t;
+  typedef logic [MAX_LAYERS-1:0][MAX_QAM_BITS-1:0][DIFF_W-1:0] bit_diff_t;
+  typedef logic [MAX_LAYERS-1:0][MAX_QAM_BITS-1:0][LLR_W-1:0] sorted_llr_t;
+
+  // Sideband that travels with an RE through every stage
+  typedef struct packed {
+    re_tag_t tag;
+    logic    cap_hit;
+    logic    empty;    // erased, or no leaf: every byte is zero
+  } head_t;
+
+  // PAM LABELS
+  // TS 38.211 Gray labels of one odd-integer PAM value. Label 0 is the sign,
+  // the others come from folding the magnitude about 2^(P-j).
+  function automatic logic [PAM_BITS-1:0] pam_labels(input logic [PAM_W-1:0] value,
+                                                     input logic [QAM_W-1:0] qam);
+    logic [PAM_W:0] magnitude;
+    logic [PAM_W:0] threshold;
+    logic [QAM_W-1:0] pam;
+    logic [PAM_BITS-1:0] labels;
+    pam = qam >> 1;
+    labels = '0;
+    labels[0] = value[PAM_W-1];
+    magnitude = value[PAM_W-1] ? (PAM_W + 1)'(-$signed(value)) : {1'b0, value};
+    for (int j = 1; j < PAM_BITS; j++) begin
+      if (QAM_W'(j) < pam) begin
+        threshold = (PAM_W + 1)'(1) << (pam - QAM_W'(j));
+        labels[j] = magnitude > threshold;
+        magnitude = (magnitude > threshold) ? magnitude - threshold : threshold - magnitude;
+      end
+    end
+    return labels;
+  endfunction
+
+  // 2^16 c_M^2, rounded
+  function automatic logic [K_W-1:0] norm_factor(input logic [QAM_W-1:0] qam);
+    case (qam)
+      QAM_W'(2): return K_W'(32768);
+      QAM_W'(4): return K_W'(6554);
+      QAM_W'(6): return K_W'(1560);
+      QAM_W'(8): return K_W'(386);
+      default:   return K_W'(96);
+    endcase
+  endfunction
+
+  // PIPELINE CONTROL
+  logic                                       advance;
+  logic                                       fifo_ready;
+  logic        [        LAST:0]               valid_r;
+  head_t                                      head_r         [LAST];
+
+  // STAGE DATA
+  path_t       [  LEAF_MAX-1:0]               path_r         [   6];
+  logic        [  LEAF_MAX-1:0][METRIC_W-1:0] exact_r        [   5];
+  logic        [  LEAF_MAX-1:0][   TIE_W-1:0] tie_r          [   6];
+  logic        [LEAF_CNT_W-1:0]               count_r;
+  logic        [  LEAF_MAX-1:0]               leaf_valid_r   [ 1:7];
+  squares_t    [  LEAF_MAX-1:0]               squares_r;
+  logic        [       K_W-1:0]               factor_r       [ 1:2];
+  logic        [  LEAF_MAX-1:0][  NORM_W-1:0] norm_r;
+  logic        [  LEAF_MAX-1:0][  PROD_W-1:0] prod_r;
+  logic        [  LEAF_MAX-1:0][  CORR_W-1:0] corr_r;
+  rescore_t    [  LEAF_MAX-1:0]               rescore_r      [ 5:7];
+  logic        [  LEAF_MAX-1:0][LEAF_MAX-1:0] before_r;
+  labels_t     [  LEAF_MAX-1:0]               labels_r       [ 6:7];
+  rescore_t                                   best_rescore_r;
+  labels_t                                    best_labels_r  [7:10];
+  logic        [  LEAF_MAX-1:0][  DIFF_W-1:0] diff_r;
+  labels_t     [  LEAF_MAX-1:0]               differs_r;
+  bit_diff_t   [  QUARTERS-1:0]               quarter_min_r;
+  bit_diff_t                                  bit_min_r;
+  sorted_llr_t                                sorted_llr_r;
+  llr_rec_t                                   packed_r;
+
+  assign advance = !valid_r[LAST] || fifo_ready;
+
+  // ARBITRATION
+  logic [REQUESTERS-1:0] request;
+  logic [REQUESTERS-1:0] grant;
+  logic [     REQ_W-1:0] grant_index;
+  logic                  granted;
+  logic [     REQ_W-1:0] last_grant_r;
+
+  assign request = {i_bypass_valid, i_result_valid};
+
+  // Round-robin, starting after the requester granted last
+  always_comb begin
+    logic [REQ_W:0] candidate;
+    grant_index = '0;
+    granted     = 1'b0;
+    for (int offset = REQUESTERS; offset >= 1; offset--) begin
+      candidate = {1'b0, last_grant_r} + (REQ_W + 1)'(offset);
+      if (candidate >= (REQ_W + 1)'(REQUESTERS)) begin
+        candidate = candidate - (REQ_W + 1)'(REQUESTERS);
+      end
+      if (request[candidate[REQ_W-1:0]]) begin
+        grant_index = candidate[REQ_W-1:0];
+        granted     = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    grant = '0;
+    grant[grant_index] = granted && advance && i_rst_n;
+  end
+
+  assign o_result_ready = grant[NUM_ENGINES-1:0];
+  assign o_bypass_ready = grant[NUM_ENGINES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_grant_r <= REQ_W'(NUM_ENGINES);
+    end else if (granted && advance) begin
+      last_grant_r <= grant_index;
+    end
+  end
+
+  // INPUT SELECTION
+  // The cap and the approximate metrics of the result are not used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  result_t               pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  from_bypass;
+  logic                  carrier_built;
+  logic    [EPOCH_W-1:0] current_epoch;
+  logic                  stale;
+  logic                  take;
+
+  assign from_bypass = (grant_index == REQ_W'(NUM_ENGINES));
+
+  always_comb begin
+    pick = i_result[grant_index[ENGINE_W-1:0]];
+    if (from_bypass) begin
+      pick     = '0;
+      pick.tag = i_bypass;
+    end
+  end
+
+  if (NUM_CARRIERS == 1) begin : g_one_carrier
+    assign carrier_built = (pick.tag.carrier == '0);
+    assign current_epoch = i_epoch[0];
+  end else begin : g_carriers
+    assign carrier_built = 1'b1;
+    assign current_epoch = i_epoch[pick.tag.carrier];
+  end
+
+  assign stale = !carrier_built || (pick.tag.epoch != current_epoch);
+  assign take  = granted && advance && i_rst_n && !stale;
+
+  // REFUND
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_refund_valid <= 1'b0;
+    end else begin
+      o_refund_valid <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      o_refund.carrier <= pick.tag.carrier;
+      o_refund.slot    <= pick.tag.slot;
+      o_refund.used    <= from_bypass ? '0 : pick.used;
+    end
+  end
+
+  // VALID AND SIDEBAND
+  head_t head_nxt;
+
+  always_comb begin
+    head_nxt.tag     = pick.tag;
+    head_nxt.cap_hit = from_bypass ? 1'b0 : pick.cap_hit;
+    head_nxt.empty   = from_bypass || pick.tag.erased || (pick.count == '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else if (advance) begin
+      valid_r <= {valid_r[LAST-1:0], take};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      head_r[0] <= head_nxt;
+      for (int stage = 1; stage < LAST; stage++) begin
+        head_r[stage] <= head_r[stage-1];
+      end
+    end
+  end
+
+  // STAGE 0: INPUT REGISTER
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      count_r <= pick.count;
+      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
+        path_r[0][leaf]  <= pick.leaves[leaf].path;
+        exact_r[0][leaf] <= pick.leaves[leaf].exact;
+        tie_r[0][leaf]   <= pick.leaves[leaf].tie;
+      end
+    end
+  end
+
+  // LEAF DELAY LINES
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int stage = 1; stage <= 5; stage++) begin
+        path_r[stage] <= path_r[stage-1];
+      end
+      for (int stage = 1; stage <= 4; stage++) begin
+        exact_r[stage] <= exact_r[stage-1];
+      end
+      for (int stage = 1; stage <= 5; stage++) begin
+        tie_r[stage] <= tie_r[stage-1];
+      end
+      for (int stage = 2; stage <= 7; stage++) begin
+        leaf_valid_r[stage] <= leaf_valid_r[stage-1];
+      end
+      rescore_r[6] <= rescore_r[5];
+      rescore_r[7] <= rescore_r[6];
+      labels_r[7]  <= labels_r[6];
+      factor_r[2]  <= factor_r[1];
+      for (int stage = 8; stage <= 10; stage++) begin
+        best_labels_r[stage] <= best_labels_r[stage-1];
+      end
+    end
+  end
+
+  // STAGE 1: SQUARES
+  logic [LAYER_W:0] levels;
+
+  assign levels = {head_r[0].tag.layers, 1'b0};
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      factor_r[1] <= norm_factor(head_r[0].tag.qam);
+      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
+        leaf_valid_r[1][leaf] <= (LEAF_CNT_W'(leaf) < count_r);
+        for (int level = 0; level < MAX_LEVELS; level++) begin
+          logic signed [SQ_W-1:0] value;
+          value = SQ_W'($signed(path_r[0][leaf][level]));
+          if ((LAYER_W + 1)'(level) < levels) begin
+            squares_r[leaf][level] <= value * value;
+          end else begin
+            squares_r[leaf][level] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // STAGE 2: NORM
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
+        logic [NORM_W-1:0] sum;
+        sum = '0;
+        for (int level = 0; level < MAX_LEVELS; level++) begin
+          sum = sum + NORM_W'(squares_r[leaf][level]);
+        end
+        norm_r[leaf] <= sum;
+      end
+    end
+  end
+
+  // STAGE 3: MMSE TERM PRODUCT
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
+        prod_r[leaf] <= PROD_W'(norm_r[leaf] * factor_r[2]);
+      end
+    end
+  end
+
+  // STAGE 4: MMSE TERM ROUNDING
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
+        corr_r[leaf] <= CORR_W'((prod_r[leaf] + PROD_W'(128)) >> 8);
+      end
+    end
+  end
+
+  // STAGE 5: RESCORED METRIC
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
+        rescore_r[5][leaf] <= $signed({2'b00, exact_r[4][leaf], 4'b0000}) -
+            $signed(RESCORE_W'(corr_r[leaf]));
+      end
+    end
+  end
+
+  // STAGE 6: PAIRWISE ORDER AND LABELS
+  // before_r[i][j], for i < j only: leaf i comes ahead of leaf j. Invalid
+  // leaves come after every valid one.
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      before_r <= '0;
+      for (int i = 0; i < LEAF_MAX; i++) begin
+        for (int j = i + 1; j < LEAF_MAX; j++) begin
+          before_r[i][j] <= leaf_valid_r[5][i] && (!leaf_valid_r[5][j] ||
+                            (rescore_r[5][i] < rescore_r[5][j]) ||
+                            ((rescore_r[5][i] == rescore_r[5][j]) &&
+                             (tie_r[5][i] <= tie_r[5][j])));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
+        for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+          logic [PAM_BITS-1:0] in_phase;
+          logic [PAM_BITS-1:0] quadrature;
+          in_phase   = pam_labels(path_r[5][leaf][2*layer], head_r[5].tag.qam);
+          quadrature = pam_labels(path_r[5][leaf][2*layer+1], head_r[5].tag.qam);
+          for (int index = 0; index < PAM_BITS; index++) begin
+            labels_r[6][leaf][layer][2*index]   <= in_phase[index];
+            labels_r[6][leaf][layer][2*index+1] <= quadrature[index];
+          end
+        end
+      end
+    end
+  end
+
+  // STAGE 7: BEST LEAF
+  logic [LEAF_MAX-1:0] is_best;
+
+  always_comb begin
+    for (int i = 0; i < LEAF_MAX; i++) begin
+      is_best[i] = leaf_valid_r[6][i];
+      for (int j = 0; j < LEAF_MAX; j++) begin
+        if (j > i) begin
+          is_best[i] = is_best[i] && before_r[i][j];
+        end else if (j < i) begin
+          is_best[i] = is_best[i] && !before_r[j][i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      rescore_t best_rescore;
+      labels_t  best_labels;
+      best_rescore = '0;
+      best_labels  = '0;
+      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
+        best_rescore = best_rescore | (rescore_r[6][leaf] & {RESCORE_W{is_best[leaf]}});
+        best_labels  = best_labels | (labels_r[6][leaf] & {$bits(labels_t) {is_best[leaf]}});
+      end
+      best_rescore_r   <= best_rescore;
+      best_labels_r[7] <= best_labels;
+    end
+  end
+
+  // STAGE 8: DIFFERENCES AND DISAGREEMENT
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
+        logic signed [RESCORE_W:0] difference;
+        difference = (RESCORE_W + 1)'(rescore_r[7][leaf]) - (RESCORE_W + 1)'(best_rescore_r);
+        if (!leaf_valid_r[7][leaf] || (difference > (RESCORE_W + 1)'(DIFF_MAX))) begin
+          diff_r[leaf] <= DIFF_MAX;
+        end else begin
+          diff_r[leaf] <= DIFF_W'(difference);
+        end
+        differs_r[leaf] <= (labels_r[7][leaf] ^ best_labels_r[7]) & {$bits(
+            labels_t
+        ) {leaf_valid_r[7][leaf]}};
+      end
+    end
+  end
+
+  // STAGE 9: MINIMUM PER QUARTER
+  // Minimum of four values as a two-level tree, so a stage holds two compares.
+  function automatic logic [DIFF_W-1:0] minimum_of_four(input logic [3:0][DIFF_W-1:0] value);
+    logic [DIFF_W-1:0] low;
+    logic [DIFF_W-1:0] high;
+    low  = (value[1] < value[0]) ? value[1] : value[0];
+    high = (value[3] < value[2]) ? value[3] : value[2];
+    return (high < low) ? high : low;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int quarter = 0; quarter < QUARTERS; quarter++) begin
+        for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+          for (int index = 0; index < MAX_QAM_BITS; index++) begin
+            logic [3:0][DIFF_W-1:0] candidate;
+            candidate = {4{DIFF_MAX}};
+            for (int member = 0; member < QUARTER; member++) begin
+              if (differs_r[quarter*QUARTER+member][layer][index]) begin
+                candidate[member] = diff_r[quarter*QUARTER+member];
+              end
+            end
+            quarter_min_r[quarter][layer][index] <= minimum_of_four(candidate);
+          end
+        end
+      end
+    end
+  end
+
+  // STAGE 10: MINIMUM PER BIT
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+        for (int index = 0; index < MAX_QAM_BITS; index++) begin
+          logic [3:0][DIFF_W-1:0] candidate;
+          for (int quarter = 0; quarter < QUARTERS; quarter++) begin
+            candidate[quarter] = quarter_min_r[quarter][layer][index];
+          end
+          bit_min_r[layer][index] <= minimum_of_four(candidate);
+        end
+      end
+    end
+  end
+
+  // STAGE 11: SHIFT, SATURATION, ATTENUATION, SIGN, RANK
+  logic [SHIFT_W:0] total_shift;
+
+  assign total_shift = {1'b0, head_r[10].tag.llr_shift} + (SHIFT_W + 1)'(4);
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+        for (int index = 0; index < MAX_QAM_BITS; index++) begin
+          logic [ROUND_W-1:0] rounded;
+          logic [  MAG_W-1:0] magnitude;
+          rounded = ({1'b0, bit_min_r[layer][index]} +
+                     (ROUND_W'(1) << (total_shift - (SHIFT_W + 1)'(1)))) >> total_shift;
+          magnitude = (rounded > ROUND_W'(MAG_MAX)) ? MAG_MAX : MAG_W'(rounded);
+          if (head_r[10].tag.sat) begin
+            magnitude = magnitude >> ATT_SHIFT;
+          end
+          if (head_r[10].empty || head_r[10].tag.rank[layer]) begin
+            sorted_llr_r[layer][index] <= '0;
+          end else if (best_labels_r[10][layer][index]) begin
+            sorted_llr_r[layer][index] <= -LLR_W'(magnitude);
+          end else begin
+            sorted_llr_r[layer][index] <= LLR_W'(magnitude);
+          end
+        end
+      end
+    end
+  end
+
+  // STAGE 12: PERMUTATION AND PACKING
+  sorted_llr_t               by_layer;
+  logic        [LAYER_W-1:0] out_layers;
+  logic        [  QAM_W-1:0] out_qam;
+  logic        [ SIZE_W-1:0] out_size;
+  llr_rec_t                  packed_nxt;
+
+  assign out_layers = head_r[11].tag.layers;
+  assign out_qam    = head_r[11].tag.qam;
+  assign out_size   = SIZE_W'(out_layers) * SIZE_W'(out_qam);
+
+  always_comb begin
+    by_layer = '0;
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      for (int position = 0; position < MAX_LAYERS; position++) begin
+        if ((LAYER_W'(position) < out_layers) &&
+            (head_r[11].tag.perm[position] == LAYER_IDX_W'(layer))) begin
+          by_layer[layer] = sorted_llr_r[position];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    packed_nxt.tag     = head_r[11].tag;
+    packed_nxt.cap_hit = head_r[11].cap_hit;
+    packed_nxt.nbytes  = LLR_CNT_W'(out_size);
+    packed_nxt.llr     = '0;
+    for (int position = 0; position < LLR_BYTES; position++) begin
+      for (int qam = 2; qam <= MAX_QAM_BITS; qam += 2) begin
+        if ((out_qam == QAM_W'(qam)) && (SIZE_W'(position) < out_size) &&
+            (position / qam < MAX_LAYERS)) begin
+          packed_nxt.llr[position] = by_layer[position/qam][position%qam];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      packed_r <= packed_nxt;
+    end
+  end
+
+  // OUTPUT FIFO
+  logic [1:0] fifo_count;
+
+  tbr_fifo #(
+      .WIDTH($bits(llr_rec_t)),
+      .DEPTH(2)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(valid_r[LAST]),
+      .o_ready(fifo_ready),
+      .i_data (packed_r),
+      .o_valid(o_llr_valid),
+      .i_ready(i_llr_ready),
+      .o_data (o_llr),
+      .o_count(fifo_count)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [5:0] in_flight_r;
+  logic [5:0] in_flight_expected;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= '0;
+    end else begin
+      in_flight_r <= in_flight_r + 6'(take) - 6'(o_llr_valid && i_llr_ready);
+    end
+  end
+
+  always_comb begin
+    in_flight_expected = 6'(fifo_count);
+    for (int stage = 0; stage <= LAST; stage++) begin
+      in_flight_expected = in_flight_expected + 6'(valid_r[stage]);
+    end
+  end
+
+  logic has_minimum_byte;
+
+  always_comb begin
+    has_minimum_byte = 1'b0;
+    for (int position = 0; position < LLR_BYTES; position++) begin
+      if (o_llr.llr[position] == 8'h80) begin
+        has_minimum_byte = 1'b1;
+      end
+    end
+  end
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_bypass_ready, o_result_ready}
+  ));
+  a_ready_needs_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_result_ready & ~i_result_valid) == '0) && (!o_bypass_ready || i_bypass_valid));
+  a_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r == in_flight_expected);
+  a_refund_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> o_refund_valid);
+  a_refund_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !take |=> !o_refund_valid);
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_valid && !i_llr_ready |=> o_llr_valid && $stable(
+      o_llr
+  ));
+  a_erased_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_valid && o_llr.tag.erased |-> (o_llr.llr == '0) && !o_llr.cap_hit);
+  a_no_minimum_byte :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_llr_valid |-> !has_minimum_byte);
+
+  // A non-erased result must carry a permutation of its layers
+  logic perm_ok;
+
+  always_comb begin
+    logic [MAX_LAYERS-1:0] seen;
+    seen    = '0;
+    perm_ok = 1'b1;
+    for (int position = 0; position < MAX_LAYERS; position++) begin
+      if (LAYER_W'(position) < pick.tag.layers) begin
+        if ((LAYER_W'(pick.tag.perm[position]) >= pick.tag.layers) ||
+            seen[pick.tag.perm[position]]) begin
+          perm_ok = 1'b0;
+        end
+        seen[pick.tag.perm[position]] = 1'b1;
+      end
+    end
+  end
+
+  a_perm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && !head_nxt.empty |-> perm_ok);
+`endif
+
+endmodule

@@ -1,0 +1,349 @@
+Search engine
+=============
+
+An engine (``tbr_srch``) searches four REs at a time, one per thread, with the
+modified Dijkstra search of Kim and Park ("Implementation of a High-throughput
+and Area-efficient MIMO Detector Based on Modified Dijkstra's Search",
+Sections III and IV), extended to a list of leaves. The four threads take
+turns in a 4-stage loop, so every cycle one thread enters stage 1 and every
+thread expands one tree node per pass of four cycles. The candidate lists,
+leaf list and bitonic merge networks sit in ``tbr_list``. The search is
+specified here bit for bit, so that the reference model can be written from it
+alone.
+
+Everything below is exact integer arithmetic. Nothing is rounded except where
+a right shift is stated, and nothing saturates except the metrics.
+
+The search
+----------
+
+Lattice and levels
+~~~~~~~~~~~~~~~~~~
+
+A job (``search_t``) gives the layer count ``L = tag.layers`` (1 to the build
+maximum), the bits per QAM symbol ``Q = tag.qam`` (2, 4, 6, 8 or 10, at most
+the build maximum), the leaf list length ``list = tag.list`` (1 to
+``LEAF_MAX``) and the cap (1 to 64). ``y_hat[k]`` and ``r_off[k][j]`` are
+complex and ``r_diag[k]`` is real, all s16 with 6 fraction bits. Only
+``r_off[k][j]`` with ``k < j < L`` and layers below ``L`` are used.
+
+The PAM alphabet has ``M = 2^(Q/2)`` odd integers from ``-(M-1)`` to ``M-1``.
+A layer symbol is ``s_k = s[2k] + i s[2k+1]``, where ``s[l]`` is the PAM
+symbol of real level ``l``. There are ``levels = 2L`` levels. The search
+decides them from the last layer down, real part before imaginary part, so a
+node at depth ``d`` (``d`` levels decided) is expanded at level
+
+``l(d) = 2 (L - 1 - floor(d/2)) + (d mod 2)``
+
+that is, in layer ``k = L - 1 - floor(d/2)``, real part for even ``d`` and
+imaginary part for odd ``d``. Children at depth ``2L`` are leaves.
+
+The diagonal used by the engine is ``r_k = max(r_diag[k], 1)``, so a zero or
+negative diagonal from the QR acts as one LSB.
+
+Residuals
+~~~~~~~~~
+
+A node carries the complex residual of the layer it is in,
+
+``b_k = y_hat[k] - sum over j = k+1 .. L-1 of r_off[k][j] * s_j``
+
+computed exactly in units of 2^-6 (s16 times an integer symbol, no
+rounding). The magnitude of each part stays below 2^23, so the RTL holds it in
+s24 and it never saturates. The root has depth 0 and residual
+``b_(L-1) = y_hat[L-1]``. A child made at an even depth keeps its parent's
+residual. A child that completes layer ``k`` (odd depth of the parent) with
+``k > 0`` gets ``b_(k-1)`` from its own path.
+
+The part in use at depth ``d`` is ``b = Re(b_k)`` for even ``d`` and
+``b = Im(b_k)`` for odd ``d``.
+
+Children
+~~~~~~~~
+
+The children of a node take the ``C`` PAM values nearest to ``b / r_k``,
+where ``C = 2`` for QPSK and ``C = 4`` otherwise. The engine finds them by
+comparison, never by division. With ``a = |b|`` and ``neg = (b < 0)``:
+
+#. ``q`` is the number of ``j`` in ``1 .. M-1`` with ``a >= j r_k``. The
+   multiples ``j r_k`` are exact.
+#. ``v0 = 2 floor(q/2) + 1`` and ``out = q mod 2``.
+#. The folded values ``v`` are, in child order:
+
+   ==========================================  ============================
+   Case                                        Folded values, child 0 to 3
+   ==========================================  ============================
+   QPSK (``M = 2``)                            ``1, -1``
+   ``v0 = M-1``                                ``v0, v0-2, v0-4, v0-6``
+   ``out = 1`` and ``v0 + 4 <= M-1``           ``v0, v0+2, v0-2, v0+4``
+   ``out = 1`` and ``v0 + 4 > M-1``            ``v0, v0+2, v0-2, v0-4``
+   ``out = 0``                                 ``v0, v0-2, v0+2, v0-4``
+   ==========================================  ============================
+
+   The rows are tried from the top.
+#. The symbol of child ``c`` is ``s = -v`` when ``neg`` and ``s = v``
+   otherwise.
+
+This is the Schnorr-Euchner order. The children come in ascending
+``|b - r_k s|``. Where two children are equally far from ``b`` (``b`` exactly
+on a decision boundary or exactly on a symbol), the one with the larger
+``|s|`` comes first, and for equal ``|s|`` (only when ``b = 0``) the positive
+one comes first.
+
+Increments and metrics
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each child has the error ``e = b - r_k s`` (exact, s25) and ``p = |e|``. Two
+increments in the metric format (u24 with 4 fraction bits) follow:
+
+* exact: ``inc_x = min(floor(p^2 / 256), 2^24 - 1)``
+* approximate: ``inc_a = min(floor(Z(p) / 256), 2^24 - 1)``, where ``Z(p)``
+  inserts a zero between adjacent bits of ``p``, that is, bit ``n`` of ``p``
+  moves to bit ``2n`` (reference paper, Section IV.B)
+
+The shift by 8 takes a square of 6-fraction-bit values to 4 fraction bits.
+For ``p >= 2^16`` both increments saturate.
+
+A node has an approximate metric and an exact metric. The root has 0 for both.
+A child has ``min(parent + inc, 2^24 - 1)`` for each, using its own kind of
+increment. The search compares approximate metrics only. The exact metric is
+carried to the leaves for ``tbr_llr``.
+
+Order and tie key
+~~~~~~~~~~~~~~~~~
+
+Every comparison in the engine (merges, selection, leaf eviction) uses one
+total order: approximate metric first, then the tie key, smaller first. The
+tie key of a child is ``4 i + c``, where ``i`` is the 0-based number of the
+expansion that made it (counting every expansion of the search, greedy ones
+included) and ``c`` its child index above. The root has tie key 0. Keys are
+unique within a search because a search makes at most 72 expansions, so they
+fit in 9 bits. Children come out sorted in this order, because their
+increments never decrease along the child order.
+
+Lists
+~~~~~
+
+A search keeps three candidate lists, each sorted in the total order, and a
+leaf list:
+
+* A and B, at most ``LIST_AB`` entries each (10 large, 6 small)
+* E, the non-leaf children of the previous expansion (at most 4)
+* the leaf list, at most ``list`` leaves
+
+At the start, A and B are empty, E holds only the root and the leaf list is
+empty.
+
+Iteration
+~~~~~~~~~
+
+Expansion ``i`` (``i = 0, 1, ...``) takes these steps. The next best node is
+known before the expansion starts (see the pre-decision below).
+
+#. The current best node ``cb`` is the head of A, B or E named by the previous
+   pre-decision. For ``i = 0`` it is the root.
+#. Its children are formed as above.
+#. A becomes the first ``LIST_AB`` entries of the merge of A and E1, E3, and
+   B the first ``LIST_AB`` entries of the merge of B and E2, E4, with ``cb``
+   left out of both. The worst entries are evicted, and absent entries of E
+   are skipped.
+#. If the children are leaves, E becomes empty and the children are held as
+   new leaves. Otherwise E becomes the children.
+#. The termination test below is applied, with the leaf list as it stood
+   before this expansion's new leaves.
+#. The new leaves are merged into the leaf list, which keeps its first
+   ``list`` entries.
+
+The pre-decision names the head of the new A, B or E that is smallest in the
+total order. The engine computes it while the expansion runs, from the
+metric differences of the heads to ``cb`` (reference paper, Section III.B,
+equations 11 and 12). With ``P1`` the first child:
+
+* ``cb`` from A: the next is the least of A2, B1, E1 and P1
+* ``cb`` from B: the next is the least of A1, B2, E1 and P1
+* ``cb`` from E: the next is the least of A1, B1, E2 and P1
+
+Here A, B and E are the lists before step 3. When the children are leaves,
+P1 is not a candidate. Metric differences to ``cb`` never go negative, and P1
+carries the newest tie key, so P1 is chosen only when its increment is
+strictly smaller than the least difference of the others. This always gives
+the true minimum of the new lists, so a model may take the minimum directly.
+
+Termination
+~~~~~~~~~~~
+
+After expansion ``i`` the search stops at the first of these that holds:
+
+#. No candidate is left in A, B and E. ``cap_hit`` is 0.
+#. The leaf list held ``list`` leaves before this expansion, and the smallest
+   candidate left has an approximate metric greater than or equal to that of
+   the last of those ``list`` leaves. ``cap_hit`` is 0.
+#. ``i + 1 >= cap``. ``cap_hit`` is 1.
+
+Note that the test does not see the leaves of the current expansion. A search
+can therefore run one expansion more than it needed, and the RTL and the model
+must both do so. The new leaves of the stopping expansion are still added to
+the leaf list (step 6).
+
+Greedy completion
+~~~~~~~~~~~~~~~~~
+
+When the search stops on its cap and the leaf list is still empty after step
+6, the search finishes greedily by successive cancellation. It expands the
+smallest candidate left (the pre-decided one), then always the first child of
+the last expansion, one level per expansion, until an expansion makes leaves.
+All the children of that last expansion go into the leaf list, in child
+order, which keeps the first ``list``. Greedy expansions take tie keys like
+any other, and lists A and B play no further part.
+
+Result
+~~~~~~
+
+``result_t`` carries:
+
+=============  ==========================================================
+Field          Content
+=============  ==========================================================
+``tag``        The job's tag, unchanged
+``count``      Leaves in the leaf list, 1 to ``list``
+``leaves``     Leaf list in the total order. Entries from ``count`` up
+               are all zero
+``cap_hit``    Search stopped on its cap (rule 3), greedy or not
+``used``       Expansions made, greedy ones included
+``cap``        The job's cap, unchanged
+=============  ==========================================================
+
+A leaf holds its path by level (``path[l] = s[l]``, levels from ``2L`` up
+zero), its approximate and exact metrics and its tie key. ``used`` is at most
+``cap + levels - 1``, because greedy completion starts at depth 1 or more.
+
+Stage plan
+----------
+
+Each thread holds one context, which moves through the four stage registers
+with it. The lists of a thread therefore travel with the thread, and the
+merge networks are spread over the stages that it passes. A second set of
+registers per thread holds its job (``y_hat``, ``r_diag``, ``r_off``, tag and
+cap).
+
+=====  ========================================  ================================
+Stage  In the loop                               Beside the loop
+=====  ========================================  ================================
+1      Start a pending job in an idle context.   First A and B merge level, with
+       Select ``cb`` by the last pre-decision.   ``cb`` removed and E inserted.
+       Form ``a``, ``r_k`` and the multiples     Exact metrics of E. Leaf merge
+       ``j r_k`` by shift-and-add. Differences   levels 1 and 2. Products of the
+       of the other heads to ``cb``              ``cb`` path for ``b_(k-1)``
+2      Compare ``a`` with every multiple,        Second merge level. Leaf merge
+       giving ``q``. Least of the other heads    levels 3 and 4. Adder tree of
+                                                 the partial residual
+3      Child symbols from ``q``. Child errors    Third merge level. Last leaf
+       ``p`` from the selected multiples         merge level and worst leaf.
+                                                 ``r_off[k-1][k]`` times each
+                                                 child symbol
+4      Zero-insertion increments. Pre-decision   Fourth merge level (large
+       and termination test                      build). Exact squares. Child
+                                                 metrics and residuals. Retire
+=====  ========================================  ================================
+
+The error magnitudes need no absolute value, because ``q`` tells the sign of
+``a - v r_k`` for every child. The exact square of each child is a 16x16
+product in stage 4. Its sum with the parent's exact metric is formed in the
+next pass, when E is read, because that sum is never compared.
+
+The A and B merges are bitonic. The list (ascending), absent padding and the
+two new entries (descending) form a bitonic sequence of 16 in the large build
+(8 without padding in the small build), which is merged in 4 (3) levels. The leaf merge
+first keeps the lesser of leaf ``LEAF_MAX - 1 - n`` and new leaf ``n`` and
+then sorts the bitonic result in 4 (3) levels. The leaf list in the RTL
+always keeps ``LEAF_MAX`` leaves, and ``count`` and the output mask apply
+``list``.
+
+A thread that stops hands its result over in its next pass, which is also
+the first pass of the job that replaces it. Stages 1 to 3 of that pass merge
+the last new leaves and write the leaf list into the result buffer. A new job
+never makes leaves in its first pass, because ``levels >= 2``.
+
+Timing
+~~~~~~
+
+``make synth-engine`` synthesizes one engine of the large build with Yosys
+(``read_slang``, ABC mapping to the ASAP7 RVT slow-corner libraries with a
+2,713 ps target and ABC's own buffering) and times the netlist with OpenSTA at
+368.64 MHz. The clock is ideal, there are no wire parasitics, and inputs and
+outputs have zero external delay. The engine has about 146,000 cells, 31,600
+of them flops.
+
+The worst register-to-register path takes 2.33 ns (slack +0.37 ns). It runs
+from the busy flag of the context in stage 1 through the job select, the
+diagonal of the level and the multiples ``j r_k`` into the stage 2 registers.
+``o_load_ready`` settles at 1.56 ns, which leaves about 1.1 ns of the cycle
+to ``tbr_disp``. The figure has no placement behind it, and the unbuffered
+fanout of the context registers is only partly repaired by ABC.
+
+A rough check with placement was also run by hand, outside the target. It
+took the netlist mapped without ABC buffering through OpenROAD global
+placement at 50% density, ``repair_design`` and two passes of
+``repair_timing``, with parasitics estimated from placement. The worst slack
+was -1.49 ns before ``repair_timing`` and -0.31 ns after it, with 300
+endpoints failing. The worst path is the stage 1 slicing path above (job
+select, layer, diagonal, multiples), so timing after placement is not closed.
+The next step is to select the diagonal of each head's layer one cycle early,
+when the heads leave stage 4.
+
+Ports and handshakes
+--------------------
+
+====================  ====  =========================================================
+Port                  Dir   Description
+====================  ====  =========================================================
+``i_epoch``           in    Abort epoch per carrier
+``i_load_valid``      in    A job is offered
+``o_load_ready``      out   The pending register is free (or its job starts in this
+                            cycle) and another context is idle or stops in this cycle
+``i_search``          in    The job (``search_t``)
+``o_result_valid``    out   The oldest entry of the result buffer is complete
+``i_result_ready``    in    ``tbr_llr`` takes the result
+``o_result``          out   The result (``result_t``)
+====================  ====  =========================================================
+
+A loaded job waits in the one pending register and starts at stage 1 in the
+next idle context, which is at most four cycles away. ``o_load_ready``
+depends combinationally on the stop decision of the thread in stage 4, so a
+thread that stops is replaced in its very next pass when ``tbr_disp`` answers
+in the same cycle. A context passes stage 1 idle only while no job is
+pending.
+
+A stopping thread reserves an entry of the result buffer and is free at once.
+The buffer has two entries in the large build and four in the small build, so
+that it stays within 4,096 bits of flops. When every entry is taken, the
+thread keeps its context and retries in each later pass. These waiting passes
+make no expansion and do not count in ``used``. Results leave in the order the
+threads stopped.
+
+A reset discards every thread, the pending job and the result buffer. While
+``i_rst_n`` is low, ``o_load_ready`` and ``o_result_valid`` are low, and the
+first cycle after reset accepts a job.
+
+A job whose epoch differs from ``i_epoch`` of its carrier is stale. A stale
+pending job is dropped, and a stale thread stops in its next stage 4 with no
+result. A result already in the buffer still leaves, and ``tbr_llr`` discards
+it.
+
+A result is valid 4 ``used`` + 4 cycles after its job was loaded, when the
+idle context reaches stage 1 in the next cycle. Waiting for an idle context
+adds up to 3 cycles, and a full result buffer adds its own wait.
+
+Checks
+------
+
+The modules end with these assertions:
+
+* a child's approximate and exact metrics are never below its parent's
+* A, B, E and the leaf list are sorted in the total order after every merge
+* the selected node equals the least head of A, B and E, found by a direct
+  comparison
+* every thread stops within ``cap + levels`` expansions
+* an idle context passes stage 1 only when no job is pending
+* the load and result handshakes hold their data while valid is high and
+  ready is low

@@ -1,0 +1,165 @@
+Formal verification
+===================
+
+We prove with SymbiYosys the properties that random simulation reaches least
+often: order, nothing lost or duplicated, exclusive ownership of reorder
+slots and engines, and progress within a bound. Each unit
+under proof sits in a harness in ``dv/formal`` that drives its inputs freely
+under a few stated assumptions, and a checker either in the harness or bound
+into the unit. Where a property follows one entry, the entry is chosen by the
+solver: a register that is never written starts at any value and keeps it, so
+the proof covers every choice.
+
+``make formal`` runs every proof and fails when any proof fails, is
+undecided or times out. Yosys takes only one-expression assertions, so every
+property is written twice in its harness, once in that form under
+``FORMAL`` and once as concurrent SVA. ``make test-formal-sva`` builds the
+same harnesses in Verilator with their SVA versions, drives them with random
+stimulus that keeps to the assumptions (which then act as assertions) and
+with resets in mid-traffic, and runs three seeds. The bench fails if any
+property was never exercised, for example if no tracked entry left a queue.
+
+Environment
+-----------
+
+The assumptions are those of the neighbouring units, not proved here:
+
+- Every proof starts in reset, and reset can return at any cycle.
+- APB4 follows the protocol: an access phase follows its setup phase, and
+  the address and data stay stable until PREADY.
+- tbr_cmd is popped only while its head entry is valid.
+- The tbr_ing harness replaces tbr_cmd by a model of its queue that takes
+  only descriptors tbr_cmd accepts, with num_re of one. Records leave
+  tbr_ing with the ready inputs held high.
+- An engine holds its result valid until it is granted.
+- tbr_egr frees reorder slots in the order they were handed out, and only
+  while one is held.
+
+Results
+-------
+
+Every proof runs on the small build, and all but the tbr_fifo and tbr_ing
+proofs run on the large build as well, with the same result. tbr_fifo is
+proved at DEPTH 4 and 3 with 4-bit data. ``make formal`` takes about
+three minutes on one core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 16 20 10
+
+   * - Unit
+     - Property
+     - Engine
+     - Depth
+     - Result
+   * - tbr_fifo, DEPTH 4 and 3
+     - ``a_fifo_order``: the tracked entry leaves intact and at its turn
+     - smtbmc yices
+     - proved unbounded (k-induction, 6)
+     - pass
+   * - tbr_fifo
+     - ``a_fifo_count``: the count equals pushes less pops
+     - smtbmc yices
+     - proved unbounded (k-induction, 6)
+     - pass
+   * - tbr_fifo
+     - ``a_fifo_hold``: a stalled output keeps its valid and data
+     - smtbmc yices
+     - proved unbounded (k-induction, 6)
+     - pass
+   * - tbr_cmd
+     - ``a_cmd_order``: an accepted push leaves once and in push order
+     - smtbmc yices
+     - proved unbounded (k-induction, 20)
+     - pass
+   * - tbr_cmd
+     - ``a_cmd_count``, ``a_cmd_depth``, ``a_cmd_view``: at most 8 entries,
+       the count matches the pushes and pops, valid bits match the count
+     - smtbmc yices
+     - proved unbounded (k-induction, 20)
+     - pass
+   * - tbr_cmd
+     - ``a_push_bound``: a PUSH access completes within 16 cycles
+     - smtbmc yices
+     - proved unbounded (k-induction, 20)
+     - pass
+   * - tbr_ing
+     - ``a_ing_ready``: TREADY returns within 24 cycles
+     - abc bmc3
+     - bounded, 40 cycles
+     - pass
+   * - tbr_ing
+     - ``a_ing_pop_valid``: a descriptor is popped only when one is queued
+     - abc bmc3
+     - bounded, 40 cycles
+     - pass
+   * - tbr_llr
+     - ``a_llr_fair``: a waiting requester is granted within NUM_ENGINES + 1
+       advancing cycles
+     - abc pdr
+     - proved unbounded
+     - pass
+   * - tbr_llr
+     - ``a_llr_one_grant``, ``a_llr_grant_request``: one grant at most, only
+       to a requester
+     - abc pdr
+     - proved unbounded
+     - pass
+   * - tbr_disp_pool
+     - ``a_pool_exclusive``: a slot is never handed out while held
+     - smtbmc yices
+     - proved unbounded (k-induction, 4)
+     - pass
+   * - tbr_disp_pool
+     - ``a_pool_in_order``, ``a_pool_count``, ``a_pool_held``: slots in
+       order, at most 128 held
+     - smtbmc yices
+     - proved unbounded (k-induction, 4)
+     - pass
+   * - tbr_disp
+     - ``a_disp_one_engine``, ``a_disp_engine_ready``: an RE goes to exactly
+       one engine, and only to a ready one
+     - smtbmc yices
+     - proved unbounded (k-induction, 2)
+     - pass
+   * - tbr_disp
+     - ``a_disp_one_route``, ``a_disp_route_taken``: an RE leaving the load
+       stage goes to an engine or the bypass, never both and never neither
+     - smtbmc yices
+     - proved unbounded (k-induction, 2)
+     - pass
+   * - tbr_egr
+     - ``a_egr_valid_hold``, ``a_egr_beat_stable``: TVALID and the beat are
+       held until accepted
+     - smtbmc yices
+     - proved unbounded (k-induction, 4)
+     - pass
+   * - tbr_egr
+     - ``a_egr_reset_idle``: no TVALID in reset
+     - smtbmc yices
+     - proved unbounded (k-induction, 4)
+     - pass
+
+Some assertions exist only to make induction close (``a_fifo_slot``,
+``a_cmd_slot``, ``a_cmd_push_count``, ``a_pool_owned``). They are proved with
+the others.
+
+What the proofs leave out
+-------------------------
+
+The proofs are partial, and we rely on simulation for the rest:
+
+- Abort isolation is shown only for the descriptor queues, where each of the
+  large build's two carriers is checked against its own pushes and pops.
+- The tbr_ing progress proof is bounded to 40 cycles after reset and covers
+  descriptors of one RE only, because the close-out of a long symbol takes
+  one cycle per RE.
+- The tbr_llr and tbr_disp proofs cover arbitration and routing, not the data
+  that is routed.
+- Reorder slots are proved against an in-order model of tbr_egr, not against
+  tbr_egr itself. An engine is proved to receive one RE at a time, but not to
+  be loaded only with a free thread, which is a property of tbr_srch.
+- No proof covers tbr_srch, tbr_list, tbr_irc, tbr_qr or tbr_rot.
+- The concurrent assertions inside the RTL are not part of the proofs,
+  because Yosys does not take them. They are checked in simulation only.
+- The SVA bench runs the small build only.

@@ -1,0 +1,480 @@
+// Random-stimulus bench that runs the formal harnesses with their concurrent SVA twins.
+module tbr_fv_tb;
+  import tbr_pkg::*;
+
+  localparam int CYCLES = 40000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #1 clk = !clk;
+
+  // RESET
+  // Reset is applied at the start and then in mid-traffic about every 4,000 cycles.
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle < 4) begin
+      rst_n <= 1'b0;
+    end else if (!rst_n) begin
+      rst_n <= ($urandom_range(3) == 0);
+    end else begin
+      rst_n <= ($urandom_range(3999) != 0);
+    end
+  end
+
+  // FIFO
+  logic [3:0] fifo_pick;
+  logic       fifo_flush;
+  logic       fifo_valid;
+  logic [3:0] fifo_data;
+  logic       fifo_ready;
+  logic [3:0] fifo3_pick;
+  int         fifo_pops = 0;
+
+  always @(posedge clk) begin
+    fifo_pick  <= 4'($urandom);
+    fifo3_pick <= 4'($urandom);
+    fifo_flush <= ($urandom_range(199) == 0);
+    fifo_valid <= ($urandom_range(2) != 0);
+    fifo_data  <= 4'($urandom);
+    fifo_ready <= ($urandom_range(2) != 0);
+    if (rst_n && u_fifo4.watch_out) fifo_pops <= fifo_pops + 1;
+  end
+
+  tbr_fv_fifo #(
+      .WIDTH(4),
+      .DEPTH(4)
+  ) u_fifo4 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_flush(fifo_flush),
+      .i_valid(fifo_valid),
+      .i_data (fifo_data),
+      .i_ready(fifo_ready),
+      .i_pick (fifo_pick)
+  );
+
+  tbr_fv_fifo #(
+      .WIDTH(4),
+      .DEPTH(3)
+  ) u_fifo3 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_flush(fifo_flush),
+      .i_valid(fifo_valid),
+      .i_data (fifo_data),
+      .i_ready(fifo_ready),
+      .i_pick (fifo3_pick)
+  );
+
+  // APB4 DRIVER
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_SETUP,
+    APB_ACCESS
+  } apb_state_e;
+
+  apb_state_e                    apb_state = APB_IDLE;
+  logic                          psel = 1'b0;
+  logic                          penable = 1'b0;
+  logic                          pwrite;
+  logic       [  APB_ADDR_W-1:0] paddr;
+  logic       [  APB_DATA_W-1:0] pwdata;
+  logic       [             3:0] pstrb;
+  logic       [NUM_CARRIERS-1:0] desc_pop;
+  logic       [NUM_CARRIERS-1:0] cmd_ing_done;
+  logic       [NUM_CARRIERS-1:0] cmd_egr_done;
+  int                            cmd_pops = 0;
+
+  function automatic logic [APB_ADDR_W-1:0] apb_pick_addr();
+    int roll;
+    roll = $urandom_range(99);
+    if (roll < 20) return 12'h100;  // descriptor word 0
+    if (roll < 40) return 12'h104;  // descriptor word 1
+    if (roll < 50) return 12'h108;  // descriptor word 2
+    if (roll < 85) return 12'h10C;  // push
+    if (roll < 88) return 12'h008;  // abort
+    if (roll < 94) return 12'h114;  // queue count
+    return 12'($urandom);
+  endfunction
+
+  // Descriptor fields stay mostly legal, so most pushes are queued
+  function automatic logic [APB_DATA_W-1:0] apb_pick_data(logic [APB_ADDR_W-1:0] addr);
+    case (addr)
+      12'h100:
+      return {
+        4'b0, 12'($urandom_range(1, 8)), 12'($urandom_range(0, 64)), 4'($urandom_range(0, 13))
+      };
+      12'h104:
+      return {
+        1'b0,
+        3'($urandom),
+        3'b0,
+        5'($urandom_range(1, LEAF_MAX)),
+        3'b0,
+        5'd1,
+        4'd4,
+        1'b0,
+        3'd2,
+        1'b0,
+        3'($urandom_range(1, MAX_LAYERS))
+      };
+      12'h108: return 32'($urandom_range(1, MAX_CAP));
+      12'h008: return ($urandom_range(3) == 0) ? 32'h1 : 32'h0;
+      default: return $urandom;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apb_state <= APB_IDLE;
+      psel      <= 1'b0;
+      penable   <= 1'b0;
+    end else begin
+      case (apb_state)
+        APB_IDLE: begin
+          if ($urandom_range(3) == 0) begin
+            apb_state <= APB_SETUP;
+            psel      <= 1'b1;
+            penable   <= 1'b0;
+            paddr     <= apb_pick_addr();
+            pwrite    <= ($urandom_range(4) != 0);
+            pstrb     <= ($urandom_range(9) == 0) ? 4'($urandom) : 4'hF;
+          end
+        end
+        APB_SETUP: begin
+          apb_state <= APB_ACCESS;
+          penable   <= 1'b1;
+        end
+        default: begin
+          if (u_cmd.pready) begin
+            apb_state <= APB_IDLE;
+            psel      <= 1'b0;
+            penable   <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(negedge clk) begin
+    if (apb_state == APB_SETUP && !penable) begin
+      pwdata = apb_pick_data(paddr);
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      desc_pop[c] = rst_n && u_cmd.desc_view[c].valid[0] && ($urandom_range(19) == 0);
+      cmd_ing_done[c] = ($urandom_range(7) == 0);
+      cmd_egr_done[c] = ($urandom_range(7) == 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_cmd.u_cmd.u_fv_check.g_carrier[0].watch_out) cmd_pops <= cmd_pops + 1;
+  end
+
+  tbr_fv_cmd u_cmd (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_psel             (psel),
+      .i_penable          (penable),
+      .i_pwrite           (pwrite),
+      .i_paddr            (paddr),
+      .i_pwdata           (pwdata),
+      .i_pstrb            (pstrb),
+      .i_desc_pop         (desc_pop),
+      .i_ing_abort_done   (cmd_ing_done),
+      .i_egr_abort_done   (cmd_egr_done),
+      .i_framing_inc      ('0),
+      .i_block_framing_inc(1'b0),
+      .i_pivot_flag       ('0),
+      .i_events           ('0)
+  );
+
+  // INPUT STREAM
+  // Headers name symbols 0 to 3, as the queued entries do, so that matches,
+  // close-outs and drops all occur.
+  logic                     ing_tvalid;
+  logic  [      AXIS_W-1:0] ing_tdata;
+  logic                     ing_tlast;
+  logic  [   IN_USER_W-1:0] ing_tuser;
+  logic  [NUM_CARRIERS-1:0] ing_push;
+  desc_t                    ing_desc;
+  logic  [NUM_CARRIERS-1:0] ing_abort;
+  int                       ing_pops = 0;
+
+  always @(negedge clk) begin
+    if (!(ing_tvalid && !u_ing.s_tready) || !rst_n) begin
+      ing_tvalid = ($urandom_range(3) != 0);
+      for (int w = 0; w < AXIS_W / 32; w++) ing_tdata[32*w+:32] = $urandom;
+      ing_tdata[7:4] = 4'($urandom_range(3));
+      ing_tdata[CAR_IDX_W-1:0] = '0;
+      ing_tuser = {4'($urandom_range(1)), 2'($urandom)};
+      ing_tlast = ($urandom_range(2) == 0);
+    end
+    ing_desc = '0;
+    ing_desc.symbol = 4'($urandom_range(3));
+    ing_desc.num_re = NUM_RE_W'($urandom_range(1, u_ing.MAX_FORMAL_RE));
+    ing_desc.group = ($urandom_range(1) == 0) ? GROUP_W'(1) : GROUP_W'(ing_desc.num_re);
+    ing_desc.layers = 3'd1;
+    ing_desc.rx = 3'd2;
+    ing_desc.qam = 4'd2;
+    ing_desc.list = 5'd1;
+    ing_desc.cap = 7'd8;
+    ing_push = ($urandom_range(5) == 0) ? '1 : '0;
+    ing_abort = ($urandom_range(499) == 0) ? '1 : '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && |u_ing.desc_pop) ing_pops <= ing_pops + 1;
+  end
+
+  tbr_fv_ing u_ing (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_s_tvalid (ing_tvalid),
+      .i_s_tdata  (ing_tdata),
+      .i_s_tlast  (ing_tlast),
+      .i_s_tuser  (ing_tuser),
+      .i_push     (ing_push),
+      .i_push_desc(ing_desc),
+      .i_abort    (ing_abort)
+  );
+
+  // LLR ARBITRATION
+  // Results are empty records, so the datapath idles while the grants are checked.
+  logic    [NUM_ENGINES-1:0] llr_valid;
+  logic                      llr_bypass_valid;
+  logic                      llr_out_ready;
+  result_t [NUM_ENGINES-1:0] llr_result;
+  re_tag_t                   llr_bypass;
+  int                        llr_grants = 0;
+
+  always @(negedge clk) begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (!llr_valid[e] || !rst_n) begin
+        llr_valid[e] = ($urandom_range(3) == 0);
+      end
+    end
+    if (!llr_bypass_valid || !rst_n) begin
+      llr_bypass_valid = ($urandom_range(3) == 0);
+    end
+    llr_out_ready = ($urandom_range(3) != 0);
+    llr_result = '0;
+    llr_bypass = '0;
+    llr_bypass.erased = 1'b1;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      llr_result[e].tag.erased = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      llr_valid <= llr_valid & ~u_llr.result_ready;
+      llr_bypass_valid <= llr_bypass_valid && !u_llr.bypass_ready;
+      if (u_llr.u_llr.u_fv_arb.wait_r == 3'(NUM_ENGINES) && |u_llr.u_llr.u_fv_arb.grant) begin
+        llr_grants <= llr_grants + 1;
+      end
+    end
+  end
+
+  tbr_fv_llr u_llr (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_epoch       ('0),
+      .i_result_valid(llr_valid),
+      .i_result      (llr_result),
+      .i_bypass_valid(llr_bypass_valid),
+      .i_bypass      (llr_bypass),
+      .i_llr_ready   (llr_out_ready)
+  );
+
+  // REORDER SLOTS
+  // Every RE is refunded as its slot is freed, the oldest first, as tbr_llr
+  // and tbr_egr do.
+  logic              pool_flush;
+  logic              pool_fire;
+  logic              pool_free;
+  logic              pool_refund;
+  logic [SLOT_W-1:0] pool_refund_slot;
+  int                pool_held = 0;
+  int                pool_reuse = 0;
+
+  always @(negedge clk) begin
+    pool_flush = ($urandom_range(999) == 0);
+    pool_fire = u_pool.slot_open && ($urandom_range(3) != 0);
+    pool_free = (pool_held != 0) && ($urandom_range(4) == 0);
+    pool_refund = pool_free;
+    pool_refund_slot = SLOT_W'(u_pool.free_seq_r);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || pool_flush) begin
+      pool_held <= 0;
+    end else begin
+      pool_held <= pool_held + int'(pool_fire) - int'(pool_free);
+      if (pool_fire && u_pool.slot == u_pool.pick_r && int'(u_pool.alloc_seq_r) >= REORDER_DEPTH)
+      begin
+        pool_reuse <= pool_reuse + 1;
+      end
+    end
+  end
+
+  tbr_fv_disp_pool u_pool (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_flush       (pool_flush),
+      .i_fire        (pool_fire),
+      .i_erased      (1'($urandom_range(3) == 0)),
+      .i_last        (1'($urandom_range(15) == 0)),
+      .i_layers      (LAYER_W'($urandom_range(1, MAX_LAYERS))),
+      .i_cap_desc    (CAP_W'($urandom_range(1, MAX_CAP))),
+      .i_refund_valid(pool_refund),
+      .i_refund_slot (pool_refund_slot),
+      .i_refund_used ('0),
+      .i_slot_free   (pool_free)
+  );
+
+  // ENGINE LOADING
+  // REs arrive in subcarrier order, one symbol of 1 to 8 after another, and
+  // engines and the bypass become ready at random.
+  logic                       disp_valid;
+  lat_rec_t                   disp_lat;
+  logic     [NUM_ENGINES-1:0] disp_ready;
+  logic                       disp_bypass_ready;
+  logic                       disp_free;
+  int                         disp_sc = 0;
+  int                         disp_left = 1;
+  int                         disp_held = 0;
+  int                         disp_loads = 0;
+
+  always @(negedge clk) begin
+    if (!(disp_valid && !u_disp.lat_ready) || !rst_n) begin
+      disp_valid = ($urandom_range(1) == 0);
+      disp_lat = '0;
+      disp_lat.job.desc.symbol = 4'd3;
+      disp_lat.job.desc.layers = 3'd2;
+      disp_lat.job.desc.qam = 4'd4;
+      disp_lat.job.desc.list = 5'd4;
+      disp_lat.job.desc.cap = 7'($urandom_range(1, 16));
+      disp_lat.pos.sc = SC_W'(disp_sc);
+      disp_lat.pos.last = (disp_left == 1);
+      disp_lat.pos.erased = ($urandom_range(4) == 0);
+    end
+    disp_ready = NUM_ENGINES'($urandom) & NUM_ENGINES'($urandom);
+    disp_bypass_ready = ($urandom_range(1) == 0);
+    disp_held = int'(u_disp.u_disp.g_carrier[0].u_pool.held_r);
+    disp_free = rst_n && (disp_held > 8) && ($urandom_range(2) == 0);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disp_sc   <= 0;
+      disp_left <= 1;
+    end else begin
+      if (disp_valid && u_disp.lat_ready) begin
+        disp_sc   <= (disp_left == 1) ? 0 : disp_sc + 1;
+        disp_left <= (disp_left == 1) ? $urandom_range(1, 8) : disp_left - 1;
+      end
+      if (u_disp.load_valid != '0) disp_loads <= disp_loads + 1;
+    end
+  end
+
+  tbr_fv_disp u_disp (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_lat_valid(disp_valid),
+      .i_lat(disp_lat),
+      .i_epoch('0),
+      .i_load_ready(disp_ready),
+      .i_bypass_ready(disp_bypass_ready),
+      .i_refund_valid(disp_free),
+      .i_refund(
+      '{
+          carrier: '0,
+          slot: u_disp.u_disp.g_carrier[0].u_pool.slot_r - SLOT_W'(disp_held),
+          used: '0
+      }
+      ),
+      .i_slot_free(disp_free)
+  );
+
+  // OUTPUT STREAM
+  // Records arrive in slot order, one symbol of 1 to 8 REs after another.
+  logic                                     egr_valid;
+  llr_rec_t                                 egr_rec;
+  logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] egr_epoch;
+  logic     [NUM_CARRIERS-1:0]              egr_abort;
+  logic                                     egr_ready;
+  int                                       egr_seq = 0;
+  int                                       egr_sc = 0;
+  int                                       egr_left = 1;
+  int                                       egr_in_flight = 0;
+  int                                       egr_stalls = 0;
+
+  always @(negedge clk) begin
+    egr_ready = ($urandom_range(2) == 0);
+    egr_abort = ($urandom_range(2999) == 0) ? '1 : '0;
+    egr_valid = rst_n && !egr_abort[0] && (egr_in_flight < 100) && ($urandom_range(1) == 0);
+    egr_rec = '0;
+    egr_rec.tag.epoch = egr_epoch[0];
+    egr_rec.tag.slot = SLOT_W'(egr_seq);
+    egr_rec.tag.sc = SC_W'(egr_sc);
+    egr_rec.tag.symbol = 4'd2;
+    egr_rec.tag.last = (egr_left == 1);
+    egr_rec.tag.layers = 3'd2;
+    egr_rec.tag.qam = 4'd4;
+    egr_rec.nbytes = LLR_CNT_W'(8);
+    for (int b = 0; b < LLR_BYTES; b++) egr_rec.llr[b] = 8'($urandom_range(1, 255));
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || egr_abort[0]) begin
+      egr_seq <= 0;
+      egr_sc <= 0;
+      egr_left <= 1;
+      egr_in_flight <= 0;
+      if (!rst_n) egr_epoch <= '0;
+      else egr_epoch[0] <= egr_epoch[0] + 1'b1;
+    end else begin
+      egr_in_flight <= egr_in_flight + int'(egr_valid) - int'(u_egr.slot_free[0]);
+      if (egr_valid) begin
+        egr_seq  <= egr_seq + 1;
+        egr_sc   <= (egr_left == 1) ? 0 : egr_sc + 1;
+        egr_left <= (egr_left == 1) ? $urandom_range(1, 8) : egr_left - 1;
+      end
+      if (u_egr.stalled_r) egr_stalls <= egr_stalls + 1;
+    end
+  end
+
+  tbr_fv_egr u_egr (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_llr_valid(egr_valid),
+      .i_llr      (egr_rec),
+      .i_epoch    (egr_epoch),
+      .i_abort    (egr_abort),
+      .i_m_tready (egr_ready)
+  );
+
+  // END OF RUN
+  // Each harness must have reached the case its property speaks about.
+  initial begin
+    wait (cycle == CYCLES);
+    $display("fifo tracked pops %0d, queue tracked pops %0d, ingress pops %0d", fifo_pops,
+             cmd_pops, ing_pops);
+    $display("late grants %0d, slot reuses %0d, engine loads %0d, output stalls %0d", llr_grants,
+             pool_reuse, disp_loads, egr_stalls);
+    if (fifo_pops == 0 || cmd_pops == 0 || ing_pops == 0 || llr_grants == 0 || pool_reuse == 0 ||
+        disp_loads == 0 || egr_stalls == 0) begin
+      $display("TEST FAILED: a property was never exercised");
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

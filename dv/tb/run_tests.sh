@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Usage: run_tests.sh LIST KIND BUILD_DIR KNOWN_ISSUES JOBS TIMEOUT
+set -u
+list=$1 kind=$2 build=$3 known=$4 jobs=$5 limit=$6
+results=$build/tb/results
+logs=$build/tb/logs
+mkdir -p "$results" "$logs"
+rm -f "$results"/*
+
+run_one() {
+  local test=$1 bin=$2 id=$3 args=$4
+  local log=$logs/$id.log why
+  if [ -x "$build/tb/$bin/Vtbr_tb" ] &&
+    timeout "$limit" "$build/tb/$bin/Vtbr_tb" +TEST="$test" $args +verilator+rand+reset+2 \
+      > "$log" 2>&1 && grep -q "^TEST PASSED" "$log"; then
+    echo "PASS  $id" > "$results/$id"
+    return
+  fi
+  why=$(grep -m1 '^ERROR\|%Error\|TEST FAILED' "$log" 2> /dev/null | cut -c1-160)
+  [ -x "$build/tb/$bin/Vtbr_tb" ] || why="testbench did not build"
+  [ -n "$why" ] || why="no verdict (timeout after ${limit}s?), see $log"
+  if grep -q "^$id " "$known" 2> /dev/null; then
+    echo "KNOWN $id: $why" > "$results/$id"
+  else
+    echo "FAIL  $id: $why" > "$results/$id"
+  fi
+}
+
+# Known issues still run and count as failed, but do not fail the run
+ids=()
+while read -r test bin k args; do
+  case "$test" in '' | '#'*) continue ;; esac
+  [ "$k" = "$kind" ] || continue
+  id=$test.$bin
+  [ -n "$args" ] && id=$id.$(echo "$args" | tr -d ' +=' | tr 'A-Z' 'a-z')
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_one "$test" "$bin" "$id" "$args" &
+  ids+=("$id")
+done < "$list"
+wait
+
+pass=0 fail=0 hard=0
+for id in "${ids[@]}"; do
+  line=$(cat "$results/$id" 2> /dev/null || echo "FAIL  $id: no result")
+  echo "$line"
+  case "$line" in
+    PASS*) pass=$((pass + 1)) ;;
+    KNOWN*) fail=$((fail + 1)) ;;
+    *) fail=$((fail + 1)) hard=$((hard + 1)) ;;
+  esac
+done
+echo "$pass passed, $fail failed"
+[ "$hard" -eq 0 ]

@@ -1,0 +1,434 @@
+#include <math.h>
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "tbr_regs.h"
+
+#define STIM_AMP 2048.0 /* input LSB per unit channel gain */
+#define STIM_RX 4
+#define STIM_LAYERS 4
+
+/* SOURCE QUEUE */
+typedef struct {
+  uint32_t data[8];
+  int last;
+  int user;
+  int carrier;
+  int res; /* REs carried, for latency */
+} stim_beat;
+
+static stim_beat *queue;
+static long queue_head, queue_tail, queue_cap;
+
+static void push_beat(const stim_beat *b) {
+  if (queue_tail == queue_cap) {
+    if (queue_head > 0) {
+      memmove(queue, queue + queue_head, (size_t)(queue_tail - queue_head) * sizeof(*queue));
+      queue_tail -= queue_head;
+      queue_head = 0;
+    }
+    if (queue_tail == queue_cap) {
+      queue_cap = queue_cap ? 2 * queue_cap : 4096;
+      queue = realloc(queue, (size_t)queue_cap * sizeof(*queue));
+      if (!queue) abort();
+    }
+  }
+  queue[queue_tail++] = *b;
+}
+
+/* RANDOM NUMBERS */
+static uint64_t rng_state = 1;
+
+static uint64_t rng_next(void) {
+  uint64_t z = (rng_state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static double rng_uniform(void) { return (double)(rng_next() >> 11) * (1.0 / 9007199254740992.0); }
+
+static double rng_gauss(void) {
+  double u1 = rng_uniform(), u2 = rng_uniform();
+  if (u1 < 1e-300) u1 = 1e-300;
+  return sqrt(-2.0 * log(u1)) * cos(2.0 * M_PI * u2);
+}
+
+/* Complex normal with unit variance */
+static void rng_cn(double *re, double *im) {
+  *re = rng_gauss() * M_SQRT1_2;
+  *im = rng_gauss() * M_SQRT1_2;
+}
+
+/* OPTIONS */
+static struct {
+  double snr_db;
+  double sat_frac;   /* REs forced to full scale */
+  double rank2_frac; /* groups with a rank-2 channel */
+  int sigma2_zero;
+  int noise_only;    /* received samples carry no signal */
+  int boundary;      /* identity channel, points on decision boundaries */
+  int exponent;
+  double interferer; /* power of one colored interferer, irc=1 only */
+  int noise_from;    /* RE index in the packet from which REs are pure noise, 0 for none */
+} opt;
+
+static int packet_re; /* RE index within the packet being built */
+
+/* GRAY-MAPPED QAM, TS 38.211 Section 5.1 */
+static int pam_level(const int *bits, int m) {
+  int value = 1;
+  for (int k = m - 1; k >= 1; k--) value = (1 << (m - k)) - (1 - 2 * bits[k]) * value;
+  return (1 - 2 * bits[0]) * value;
+}
+
+static double qam_norm(int qam) {
+  switch (qam) {
+    case 2: return 1.0 / sqrt(2.0);
+    case 4: return 1.0 / sqrt(10.0);
+    case 6: return 1.0 / sqrt(42.0);
+    case 8: return 1.0 / sqrt(170.0);
+    default: return 1.0 / sqrt(682.0);
+  }
+}
+
+/* Bits b0 b2 ... give I, b1 b3 ... give Q */
+static void qam_symbol(int qam, double *re, double *im, int *pam_i, int *pam_q) {
+  int even[5], odd[5], m = qam / 2;
+  for (int k = 0; k < m; k++) {
+    even[k] = (int)(rng_next() & 1);
+    odd[k] = (int)(rng_next() & 1);
+  }
+  *pam_i = pam_level(even, m);
+  *pam_q = pam_level(odd, m);
+  *re = *pam_i * qam_norm(qam);
+  *im = *pam_q * qam_norm(qam);
+}
+
+static int16_t sat16(double v) {
+  double r = floor(v + 0.5);
+  if (r > 32767.0) return 32767;
+  if (r < -32768.0) return -32768;
+  return (int16_t)r;
+}
+
+static uint32_t pack_iq(int16_t i, int16_t q) { return (uint32_t)(uint16_t)i | ((uint32_t)(uint16_t)q << 16); }
+
+static int32_t sat32(double v) {
+  double r = floor(v + 0.5);
+  if (r > 2147483647.0) return 2147483647;
+  if (r < -2147483648.0) return INT32_MIN;
+  return (int32_t)r;
+}
+
+/* PACKET BUILDER */
+typedef struct {
+  double h_re[STIM_RX][STIM_LAYERS], h_im[STIM_RX][STIM_LAYERS];
+  double g_re[STIM_RX], g_im[STIM_RX]; /* interferer direction */
+  double n0;                           /* white noise per complex sample */
+} stim_group;
+
+static void make_group(stim_group *g, int layers, int rx, int rank2) {
+  memset(g, 0, sizeof(*g));
+  if (opt.boundary) {
+    for (int r = 0; r < rx; r++)
+      for (int l = 0; l < layers; l++) g->h_re[r][l] = (r == l) ? 1.0 : 0.0;
+  } else if (rank2) {
+    double a_re[STIM_RX][2], a_im[STIM_RX][2], b_re[2][STIM_LAYERS], b_im[2][STIM_LAYERS];
+    for (int r = 0; r < rx; r++)
+      for (int k = 0; k < 2; k++) rng_cn(&a_re[r][k], &a_im[r][k]);
+    for (int k = 0; k < 2; k++)
+      for (int l = 0; l < layers; l++) rng_cn(&b_re[k][l], &b_im[k][l]);
+    for (int r = 0; r < rx; r++)
+      for (int l = 0; l < layers; l++)
+        for (int k = 0; k < 2; k++) {
+          g->h_re[r][l] += (a_re[r][k] * b_re[k][l] - a_im[r][k] * b_im[k][l]) * M_SQRT1_2;
+          g->h_im[r][l] += (a_re[r][k] * b_im[k][l] + a_im[r][k] * b_re[k][l]) * M_SQRT1_2;
+        }
+  } else {
+    for (int r = 0; r < rx; r++)
+      for (int l = 0; l < layers; l++) rng_cn(&g->h_re[r][l], &g->h_im[r][l]);
+  }
+  g->n0 = opt.boundary ? 0.0 : pow(10.0, -opt.snr_db / 10.0);
+  if (opt.interferer > 0.0)
+    for (int r = 0; r < rx; r++) {
+      rng_cn(&g->g_re[r], &g->g_im[r]);
+      g->g_re[r] *= sqrt(opt.interferer);
+      g->g_im[r] *= sqrt(opt.interferer);
+    }
+}
+
+static void emit(uint32_t *data, int last, int kind, int group_index, int carrier, int res) {
+  stim_beat b;
+  memcpy(b.data, data, sizeof(b.data));
+  b.last = last;
+  b.user = (kind & 3) | ((group_index & 15) << 2);
+  b.carrier = carrier;
+  b.res = res;
+  push_beat(&b);
+}
+
+static void channel_beats(const stim_group *g, int group_index, int carrier) {
+  uint32_t words[16] = {0};
+  for (int r = 0; r < STIM_RX; r++)
+    for (int l = 0; l < STIM_LAYERS; l++)
+      words[4 * r + l] = pack_iq(sat16(STIM_AMP * g->h_re[r][l]), sat16(STIM_AMP * g->h_im[r][l]));
+  emit(words, 0, 1, group_index, carrier, 0);
+  emit(words + 8, 0, 1, group_index, carrier, 0);
+}
+
+/* Upper triangle of n0 I + g g^H in squared input LSB */
+static void covariance_beats(const stim_group *g, int rx, int group_index, int carrier) {
+  static const int pairs[6][2] = {{0, 1}, {0, 2}, {0, 3}, {1, 2}, {1, 3}, {2, 3}};
+  double scale = STIM_AMP * STIM_AMP;
+  uint32_t words[16] = {0};
+  for (int r = 0; r < STIM_RX; r++) {
+    double d = (r < rx && !opt.sigma2_zero) ? g->n0 + g->g_re[r] * g->g_re[r] + g->g_im[r] * g->g_im[r] : 0.0;
+    words[r] = (uint32_t)sat32(scale * d);
+  }
+  for (int p = 0; p < 6; p++) {
+    int i = pairs[p][0], j = pairs[p][1];
+    double re = 0.0, im = 0.0;
+    if (!opt.sigma2_zero && i < rx && j < rx) {
+      re = g->g_re[i] * g->g_re[j] + g->g_im[i] * g->g_im[j];
+      im = g->g_im[i] * g->g_re[j] - g->g_re[i] * g->g_im[j];
+    }
+    words[4 + 2 * p] = (uint32_t)sat32(scale * re);
+    words[5 + 2 * p] = (uint32_t)sat32(scale * im);
+  }
+  emit(words, 0, 2, group_index, carrier, 0);
+  emit(words + 8, 0, 2, group_index, carrier, 0);
+}
+
+/* One received vector at the antennas, before the block exponent */
+static void make_re(const stim_group *g, int layers, int rx, int qam, int irc, uint32_t *words) {
+  double x_re[STIM_LAYERS] = {0}, x_im[STIM_LAYERS] = {0};
+  int pam_i[STIM_LAYERS], pam_q[STIM_LAYERS];
+  for (int l = 0; l < layers; l++) qam_symbol(qam, &x_re[l], &x_im[l], &pam_i[l], &pam_q[l]);
+
+  /* Boundary points sit half-way between two neighbouring levels in both
+   * dimensions, so the engine sees exact ties. */
+  if (opt.boundary) {
+    int top = (1 << (qam / 2)) - 1;
+    for (int l = 0; l < layers; l++) {
+      int di = pam_i[l] >= top ? -1 : 1, dq = pam_q[l] >= top ? -1 : 1;
+      x_re[l] = (pam_i[l] + di) * qam_norm(qam);
+      x_im[l] = (pam_q[l] + dq) * qam_norm(qam);
+    }
+  }
+
+  double s_re = 0.0, s_im = 0.0;
+  int noise_only = opt.noise_only || (opt.noise_from > 0 && packet_re >= opt.noise_from);
+  packet_re++;
+  if (irc && opt.interferer > 0.0) rng_cn(&s_re, &s_im);
+  int saturate = opt.sat_frac > 0.0 && rng_uniform() < opt.sat_frac;
+  for (int r = 0; r < STIM_RX; r++) {
+    double y_re = 0.0, y_im = 0.0;
+    if (r < rx) {
+      if (noise_only) {
+        rng_cn(&y_re, &y_im);
+        y_re *= sqrt(layers);
+        y_im *= sqrt(layers);
+      } else {
+        for (int l = 0; l < layers; l++) {
+          y_re += g->h_re[r][l] * x_re[l] - g->h_im[r][l] * x_im[l];
+          y_im += g->h_re[r][l] * x_im[l] + g->h_im[r][l] * x_re[l];
+        }
+        double n_re, n_im;
+        rng_cn(&n_re, &n_im);
+        y_re += sqrt(g->n0) * n_re + g->g_re[r] * s_re - g->g_im[r] * s_im;
+        y_im += sqrt(g->n0) * n_im + g->g_re[r] * s_im + g->g_im[r] * s_re;
+      }
+    }
+    int16_t i = sat16(STIM_AMP * y_re / (double)(1 << opt.exponent));
+    int16_t q = sat16(STIM_AMP * y_im / (double)(1 << opt.exponent));
+    if (saturate && r == 0) i = (rng_next() & 1) ? 32767 : -32768;
+    words[r] = pack_iq(i, q);
+  }
+}
+
+/* Header beat, [0] carrier, [7:4] symbol, [11:8] exponent, [63:32] sigma2 */
+static void header_beat(int carrier, int symbol) {
+  uint32_t words[8] = {0};
+  double n0 = pow(10.0, -opt.snr_db / 10.0);
+  double sigma2 = (opt.sigma2_zero || opt.boundary) ? 0.0 : STIM_AMP * STIM_AMP * n0 / pow(4.0, opt.exponent);
+  words[0] = (uint32_t)(carrier & 1) | ((uint32_t)(symbol & 15) << 4) | ((uint32_t)(opt.exponent & 15) << 8);
+  words[1] = sigma2 > 4294967295.0 ? 0xFFFFFFFFu : (uint32_t)floor(sigma2 + 0.5);
+  emit(words, 0, 0, 0, carrier, 0);
+}
+
+/* Errors a packet can carry */
+enum {
+  ERR_NONE = 0,
+  ERR_TRUNCATE = 1,   /* TLAST after err_arg RE beats */
+  ERR_OVERLONG = 2,   /* err_arg extra RE beats, TLAST on the last one */
+  ERR_NO_TLAST = 3,   /* last RE beat without TLAST, nothing after it */
+  ERR_BAD_INDEX = 4,  /* group index off by one at channel beat err_arg */
+  ERR_BAD_KIND = 5,   /* an RE beat where channel beat err_arg belongs */
+  ERR_NO_HEADER = 6   /* header left out */
+};
+
+/* Appends one packet to the source queue, returns its beat count. With
+ * no_tlast the final beat goes out without TLAST, so only the next header
+ * can end the packet. */
+int tb_stim_packet(int carrier, int symbol, int num_re, int layers, int rx, int qam, int group,
+                   int irc, int err, int err_arg, int no_tlast) {
+  long before = queue_tail - queue_head;
+  int groups = num_re / group, re_beats_sent = 0, channel_seen = 0;
+  int total_re_beats = groups * ((group + 1) / 2);
+  int stop = 0;
+
+  packet_re = 0;
+  if (err != ERR_NO_HEADER) header_beat(carrier, symbol);
+  for (int gi = 0; gi < groups && !stop; gi++) {
+    stim_group g;
+    int rank2 = layers == 4 && opt.rank2_frac > 0.0 && rng_uniform() < opt.rank2_frac;
+    make_group(&g, layers, rx, rank2);
+
+    if (err == ERR_BAD_INDEX && channel_seen == err_arg) {
+      channel_beats(&g, gi + 1, carrier);
+    } else if (err == ERR_BAD_KIND && channel_seen == err_arg) {
+      uint32_t words[8] = {0};
+      emit(words, 0, 3, gi, carrier, 0);
+      emit(words, 0, 3, gi, carrier, 0);
+    } else {
+      channel_beats(&g, gi, carrier);
+    }
+    channel_seen++;
+    if (irc) covariance_beats(&g, rx, gi, carrier);
+
+    for (int k = 0; k < group; k += 2) {
+      uint32_t words[8] = {0};
+      int res = (k + 1 < group) ? 2 : 1;
+      make_re(&g, layers, rx, qam, irc, words);
+      if (res == 2) make_re(&g, layers, rx, qam, irc, words + 4);
+      re_beats_sent++;
+      int last = re_beats_sent == total_re_beats;
+      if (err == ERR_TRUNCATE && re_beats_sent == err_arg) {
+        emit(words, 1, 3, gi, carrier, res);
+        stop = 1;
+        break;
+      }
+      if (last && (err == ERR_OVERLONG || err == ERR_NO_TLAST)) last = 0;
+      emit(words, last, 3, gi, carrier, res);
+    }
+  }
+  if (err == ERR_OVERLONG) {
+    stim_group g;
+    make_group(&g, layers, rx, 0);
+    for (int k = 0; k < err_arg; k++) {
+      uint32_t words[8] = {0};
+      make_re(&g, layers, rx, qam, irc, words);
+      emit(words, k == err_arg - 1, 3, groups, carrier, 0);
+    }
+  }
+  if (no_tlast && queue_tail > queue_head) queue[queue_tail - 1].last = 0;
+  return (int)(queue_tail - queue_head - before);
+}
+
+/* RE beats with no header, the last one with TLAST if asked */
+int tb_stim_junk(int carrier, int beats, int tlast) {
+  for (int k = 0; k < beats; k++) {
+    uint32_t words[8];
+    for (int w = 0; w < 8; w++) words[w] = (uint32_t)rng_next();
+    emit(words, tlast && k == beats - 1, 3, k, carrier, 0);
+  }
+  return beats;
+}
+
+/* CONTROL FROM THE TESTBENCH */
+void tb_stim_seed(long long seed) {
+  rng_state = (uint64_t)seed * 0x2545F4914F6CDD1Dull + 1;
+  memset(&opt, 0, sizeof(opt));
+  opt.snr_db = 30.0;
+}
+
+void tb_stim_option(const char *name, double value) {
+  if (!strcmp(name, "snr_db")) opt.snr_db = value;
+  else if (!strcmp(name, "sat_frac")) opt.sat_frac = value;
+  else if (!strcmp(name, "rank2_frac")) opt.rank2_frac = value;
+  else if (!strcmp(name, "sigma2_zero")) opt.sigma2_zero = value != 0.0;
+  else if (!strcmp(name, "noise_only")) opt.noise_only = value != 0.0;
+  else if (!strcmp(name, "boundary")) opt.boundary = value != 0.0;
+  else if (!strcmp(name, "exponent")) opt.exponent = (int)value;
+  else if (!strcmp(name, "interferer")) opt.interferer = value;
+  else if (!strcmp(name, "noise_from")) opt.noise_from = (int)value;
+  else abort();
+}
+
+int tb_stim_random(int range) { return range > 0 ? (int)(rng_next() % (uint64_t)range) : 0; }
+
+/* Handshake timing draws from its own stream, so that stimulus never
+ * depends on how the design stalls */
+static uint64_t timing_state = 7;
+
+int tb_timing_random(int range) {
+  uint64_t z = (timing_state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  z ^= z >> 31;
+  return range > 0 ? (int)(z % (uint64_t)range) : 0;
+}
+
+void tb_timing_seed(long long seed) { timing_state = (uint64_t)seed * 0x9E3779B97F4A7C15ull + 7; }
+
+int tb_src_pending(void) { return (int)(queue_tail - queue_head); }
+
+int tb_src_pop(svBitVecVal *data, int *last, int *user, int *carrier, int *res) {
+  if (queue_head == queue_tail) return 0;
+  stim_beat *b = &queue[queue_head++];
+  for (int w = 0; w < 8; w++) data[w] = b->data[w];
+  *last = b->last;
+  *user = b->user;
+  *carrier = b->carrier;
+  *res = b->res;
+  return 1;
+}
+
+void tb_src_clear(void) { queue_head = queue_tail = 0; }
+
+/* REGISTER ADDRESSES, taken from the C header so that it is tested too */
+int tb_reg_addr(const char *name, int c) {
+  static const struct {
+    const char *name;
+    uint32_t global;
+    int per_carrier;
+  } regs[] = {
+      {"ID", TBR_ID, 0},
+      {"BUILD", TBR_BUILD, 0},
+      {"ABORT", TBR_ABORT, 0},
+      {"IRQ_STATUS", TBR_IRQ_STATUS, 0},
+      {"IRQ_ENABLE", TBR_IRQ_ENABLE, 0},
+      {"CNT_BLOCK", TBR_CNT_BLOCK, 0},
+      {"DESC0", TBR_DESC0(0), 1},
+      {"DESC1", TBR_DESC1(0), 1},
+      {"DESC2", TBR_DESC2(0), 1},
+      {"PUSH", TBR_PUSH(0), 1},
+      {"PUSH_STATUS", TBR_PUSH_STATUS(0), 1},
+      {"QUEUE", TBR_QUEUE(0), 1},
+      {"CNT_REJECT", TBR_CNT_REJECT(0), 1},
+      {"CNT_FRAMING", TBR_CNT_FRAMING(0), 1},
+      {"CNT_SAT", TBR_CNT_SAT(0), 1},
+      {"CNT_RANK", TBR_CNT_RANK(0), 1},
+      {"CNT_CAP", TBR_CNT_CAP(0), 1},
+  };
+  for (size_t k = 0; k < sizeof(regs) / sizeof(regs[0]); k++)
+    if (!strcmp(regs[k].name, name))
+      return (int)(regs[k].per_carrier ? regs[k].global - TBR_CARRIER_BASE(0) + TBR_CARRIER_BASE(c)
+                                       : regs[k].global);
+  abort();
+}
+
+int tb_reg_desc0(int symbol, int first_sc, int num_re) { return (int)TBR_DESC0_VALUE(symbol, first_sc, num_re); }
+
+int tb_reg_desc1(int layers, int rx, int qam, int group, int list, int llr_shift, int irc) {
+  return (int)TBR_DESC1_VALUE(layers, rx, qam, group, list, llr_shift, irc);
+}
+
+int tb_reg_desc2(int cap) { return (int)TBR_DESC2_VALUE(cap); }
+
+int tb_reg_irq_bit(int c, int cause) { return (int)TBR_IRQ_BIT(c, cause); }
+
+int tb_reg_id_value(void) { return (int)TBR_ID_VALUE; }

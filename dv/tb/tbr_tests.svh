@@ -1,0 +1,692 @@
+// SHARED SEQUENCES
+
+// Pushes and sends count symbols per carrier with random configurations,
+// interleaving the carriers at random
+task automatic random_traffic(input int count, input int max_re, input bit errors_too = 1'b0);
+  int pushed[CARRIERS];
+  int symbol[CARRIERS];
+  int left  [CARRIERS];
+  for (int c = 0; c < CARRIERS; c++) begin
+    pushed[c] = 0;
+    symbol[c] = tb_stim_random(14);
+    left[c]   = count;
+  end
+  while (left[0] > 0 || (CARRIERS > 1 && left[CARRIERS-1] > 0)) begin
+    int c = tb_stim_random(CARRIERS);
+    desc_s d;
+    if (left[c] == 0) c = CARRIERS - 1 - c;
+    d = random_desc(symbol[c], max_re);
+    tb_stim_option("snr_db", real'(tb_stim_random(45)));
+    tb_stim_option("exponent", real'(tb_stim_random(8) == 0 ? tb_stim_random(4) : 0));
+    tb_stim_option("sat_frac", tb_stim_random(4) == 0 ? 0.1 : 0.0);
+    tb_stim_option("interferer", d.irc != 0 && tb_stim_random(2) == 0 ? 2.0 : 0.0);
+    wait_queue_room(c, pushed[c], DESC_DEPTH);
+    push_ok(c, d);
+    pushed[c]++;
+    if (errors_too && tb_stim_random(5) == 0)
+      send(c, d, 1 + tb_stim_random(2), 1 + tb_stim_random(2));
+    else send(c, d);
+    symbol[c] = (symbol[c] + 1) % 14;
+    left[c]--;
+  end
+endtask
+
+task automatic set_sink(input int rate, input int period = 0, input int stretch = 0);
+  sink_rate = rate;
+  sink_period = period;
+  sink_stretch = stretch;
+endtask
+
+// SMOKE
+task automatic test_smoke();
+  desc_s d = make_desc(3, 16, SMALL ? 2 : 2, 2, 4, 4);
+  push_ok(0, d);
+  send(0, d);
+  drain();
+endtask
+
+// RANDOM MIXES
+task automatic test_random(input int count, input bit errors_too = 1'b0);
+  set_sink(70);
+  src_rate = 80;
+  random_traffic(count, 48, errors_too);
+  drain();
+endtask
+
+// SINK STALLS AT EVERY RATE, AND LONG STRETCHES
+task automatic test_stall(input int symbols);
+  int rates[5] = '{0, 10, 50, 90, 100};
+  foreach (rates[k]) begin
+    set_sink(rates[k]);
+    if (rates[k] == 0) begin
+      // Nothing leaves until the sink comes back
+      random_traffic(1, 32);
+      wait_source_empty();
+      wait_cycles(600);
+      set_sink(100);
+    end else random_traffic(symbols, 32);
+    drain();
+  end
+  set_sink(100, 500, 400);
+  random_traffic(symbols, 48);
+  drain();
+  set_sink(50, 97, 60);
+  random_traffic(symbols, 48);
+  drain();
+endtask
+
+// R2: TWO FULL SYMBOLS ON ONE CARRIER
+// Groups of 14 keep the channel beats few
+task automatic test_full_symbols();
+  desc_s d = make_desc(7, MAX_SC, 1, 2, 2, 14);
+  d.cap = 8;
+  push_ok(0, d);
+  d.symbol = 8;
+  push_ok(0, d);
+  tb_stim_option("snr_db", 25.0);
+  d.symbol = 7;
+  send(0, d);
+  d.symbol = 8;
+  send(0, d);
+  drain();
+  for (int k = 0; k < packet_sizes[0].size(); k++)
+    if (packet_sizes[0][k] != MAX_SC * 2)
+      error($sformatf(
+            "full symbol %0d carried %0d bytes, expected %0d", k, packet_sizes[0][k], MAX_SC * 2));
+  if (packet_sizes[0].size() != 2)
+    error($sformatf("%0d packets for two full symbols", packet_sizes[0].size()));
+endtask
+
+// R4: REJECTED MIDDLE DESCRIPTOR AND A SKIPPED SYMBOL
+task automatic test_reject_middle();
+  desc_s d6 = make_desc(6, 24, 2, 2, 4, 4);
+  desc_s d7 = make_desc(7, 24, 2, 2, 4, 4);
+  desc_s d8 = make_desc(8, 24, 2, 2, 4, 4);
+  int status;
+  d7.list = LEAF_MAX + 4;
+  push_ok(0, d6);
+  push(0, d7, status);
+  if (status != 11)
+    error($sformatf("list above the build maximum gave code %0d, expected 11", status));
+  push_ok(0, d8);
+  send(0, d6);
+  send(0, d7);  // matches nothing, dropped
+  send(0, d8);
+  drain();
+
+  // Symbol 10 is pushed and never sent, so 11 closes it out with erasures
+  for (int s = 9; s <= 11; s++) begin
+    desc_s d = make_desc(s, 16, 2, 3, 6, 2);
+    push_ok(0, d);
+  end
+  send(0, make_desc(9, 16, 2, 3, 6, 2));
+  send(0, make_desc(11, 16, 2, 3, 6, 2));
+  drain();
+endtask
+
+// R5: MISSING TLAST, THEN THE OTHER CARRIER
+task automatic test_missing_tlast();
+  int c1 = CARRIERS - 1;
+  desc_s a = make_desc(2, 20, 2, 4, 4, 4);
+  desc_s b = make_desc(5, 32, 4 < MAX_LAYERS ? 4 : MAX_LAYERS, 4, 4, 2);
+  desc_s a2 = make_desc(3, 20, 2, 4, 4, 4);
+  push_ok(0, a);
+  push_ok(c1, b);
+  push_ok(0, a2);
+  send(0, a, ERR_NO_TLAST);
+  send(c1, b);
+  send(0, a2);
+  drain();
+endtask
+
+// EVERY DROP STATE ENDED BY A HEADER OF THE OTHER CARRIER
+task automatic test_drop_states();
+  int c1 = CARRIERS - 1;
+  desc_s d;
+  desc_s e;
+  for (int state = 0; state < 5; state++) begin
+    d = make_desc(state, 16, 2, 2, 4, 4);
+    e = make_desc(state, 12, 1, 2, 2, 4);
+    push_ok(c1, e);
+    case (state)
+      0: begin  // excess beats after a complete symbol
+        push_ok(0, d);
+        send(0, d, ERR_NO_TLAST);
+        void'(tb_stim_junk(0, 3, 0));
+      end
+      1: begin  // sequence error
+        push_ok(0, d);
+        send(0, d, ERR_BAD_INDEX, 1, 1);
+      end
+      2: begin  // header with no descriptor
+        d.symbol = 13;
+        send(0, d, ERR_NONE, 0, 1);
+      end
+      3: begin  // aborted packet
+        int seen = hdr_seen[0];
+        push_ok(0, d);
+        send(0, d, ERR_NONE, 0, 1);
+        while (hdr_seen[0] == seen) tick();
+        wait_cycles(3);
+        apb_write(tb_reg_addr("ABORT", 0), 1);
+      end
+      4: begin  // beats after reset
+        push_ok(0, d);
+        send(0, d, ERR_NONE, 0, 1);
+        wait_cycles(4);
+        reset_dut(4);
+        push_ok(c1, e);
+      end
+      default: ;
+    endcase
+    send(c1, e);
+    wait_source_empty();
+    d.symbol = 9;
+    push_ok(0, d);
+    send(0, d);
+    drain();
+  end
+endtask
+
+// R8: RESET IN MID-TRAFFIC
+task automatic test_reset_mid();
+  int value;
+  desc_s d = make_desc(4, 64, 2, 2, 4, 4);
+  desc_s e = make_desc(5, 64, 1, 2, 6, 2);
+  set_sink(60);
+  push_ok(0, d);
+  push_ok(CARRIERS - 1, e);
+  send(0, d);
+  send(CARRIERS - 1, e);
+
+  // Reset with an APB access and a packet in flight
+  while (hdr_seen[CARRIERS-1] == 0) tick();
+  wait_cycles(5);
+  fork
+    apb_write(tb_reg_addr("PUSH", 0), 1);
+  join_none
+  reset_dut(3);
+
+  // First cycle after reset: an APB access, and the cut packet's tail
+  apb_read_mask(tb_reg_addr("ID", 0), -1, value);
+  if (value != tb_reg_id_value()) error($sformatf("ID after reset %08x", value));
+  wait_source_empty();
+  wait_cycles(20);
+  apb_read_mask(tb_reg_addr("CNT_BLOCK", 0), -1, value);
+  if (value != 1) error($sformatf("CNT_BLOCK %0d after a packet cut by reset, expected 1", value));
+
+  // Traffic resumes normally
+  d.symbol = 6;
+  push_ok(0, d);
+  send(0, d);
+  drain();
+
+  // Reset again with the block idle
+  reset_dut(2);
+  push_ok(0, d);
+  send(0, d);
+  drain();
+endtask
+
+// REGISTER ACCESS
+task automatic test_regs();
+  int value;
+  bit slverr;
+  re_count_check = 1'b0;
+
+  // Reset values, compared in full with the model
+  apb_read_mask(tb_reg_addr("ID", 0), -1, value);
+  if (value != tb_reg_id_value()) error($sformatf("ID %08x", value));
+  apb_read_mask(tb_reg_addr("BUILD", 0), -1, value);
+  if (value != (SMALL ? 32'h1621_8204 : 32'h0A42_A410)) error($sformatf("BUILD %08x", value));
+  // Every mapped address lies below 0x200. Above it a random sample.
+  for (int k = 0; k < 192; k++) begin
+    int addr = k < 128 ? 4 * k : 4 * tb_stim_random(1024);
+    apb_access(1'b0, addr, 0, 4'h0, addr == tb_reg_addr("ABORT", 0) ? 0 : -1, value, slverr);
+  end
+
+  // Unaligned addresses
+  for (int k = 0; k < 16; k++) begin
+    int addr = tb_stim_random(4096) | 1 + tb_stim_random(3);
+    apb_access(1'b0, addr, 0, 4'h0, -1, value, slverr);
+  end
+
+  // Writes to every address with random data and strobes, then reads back.
+  // ABORT and PUSH are left to their own tests.
+  for (int pass = 0; pass < 2; pass++)
+    for (int k = 0; k < 160; k++) begin
+      int addr = k < 128 ? 4 * k : 4 * tb_stim_random(1024);
+      bit skip = addr == tb_reg_addr("ABORT", 0);
+      for (int c = 0; c < 2; c++) if (addr == tb_reg_addr("PUSH", c)) skip = 1'b1;
+      if (!skip) begin
+        apb_write(addr, (tb_stim_random(65536) << 16) | tb_stim_random(65536), 4'(tb_stim_random(16
+                  )));
+        apb_read_mask(addr, addr == tb_reg_addr("IRQ_STATUS", 0) ? 'h0101 : -1, value);
+      end
+    end
+
+  // IRQ: a rejected push raises cause 0, enable drives o_irq, W1C clears
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), 0);
+  apb_write(tb_reg_addr("IRQ_STATUS", 0), -1);
+  for (int c = 0; c < CARRIERS; c++) begin
+    desc_s d = make_desc(14, 16, 1, 2, 2, 4);
+    int status;
+    push(c, d, status);
+    wait_cycles(2);
+    if (irq) error("o_irq high with no cause enabled");
+    apb_write(tb_reg_addr("IRQ_ENABLE", 0), tb_reg_irq_bit(c, 0));
+    wait_cycles(2);
+    if (!irq) error($sformatf("o_irq low with the reject cause of carrier %0d enabled", c));
+    apb_write(tb_reg_addr("IRQ_STATUS", 0), ~tb_reg_irq_bit(c, 0));
+    wait_cycles(2);
+    if (!irq) error("W1C of other bits cleared the reject cause");
+    apb_write(tb_reg_addr("IRQ_STATUS", 0), tb_reg_irq_bit(c, 0), 4'(1 << c));
+    wait_cycles(2);
+    if (irq) error($sformatf("o_irq high after W1C of carrier %0d reject cause", c));
+    apb_read_mask(tb_reg_addr("CNT_REJECT", c), -1, value);
+    apb_write(tb_reg_addr("CNT_REJECT", c), 0, 4'h1);
+    apb_read_mask(tb_reg_addr("CNT_REJECT", c), -1, value);
+    if (value != 0) error($sformatf("CNT_REJECT %0d after clear", value));
+  end
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), 0);
+endtask
+
+// EVERY REJECT CODE
+task automatic test_reject_codes();
+  for (int code = 2; code <= 12; code++) begin
+    desc_s d = make_desc(1, 24, 2, 2, 4, 4);
+    int status;
+    case (code)
+      2: d.symbol = 14 + tb_stim_random(2);
+      3: d.num_re = tb_stim_random(2) != 0 ? 0 : MAX_SC + 1;
+      4: begin
+        d.first_sc = MAX_SC - 20;
+        d.num_re   = 24;
+      end
+      5: d.layers = tb_stim_random(2) != 0 ? 0 : MAX_LAYERS + 1;
+      6: begin
+        d.layers = 1;
+        d.rx = tb_stim_random(2) != 0 ? 1 : 5;
+      end
+      7: begin
+        d.layers = MAX_LAYERS;
+        d.rx = MAX_LAYERS - 1;
+        if (d.rx < 2) begin
+          d.layers = 2;
+          d.rx = 2;  // no case in this build, checked below
+        end
+      end
+      8: d.qam = tb_stim_random(2) != 0 ? 3 : MAX_QAM_BITS + 2;
+      9: d.group = tb_stim_random(2) != 0 ? 0 : 17;
+      10: d.group = 5;
+      11: d.list = tb_stim_random(2) != 0 ? 0 : LEAF_MAX + 1;
+      12: d.cap = tb_stim_random(2) != 0 ? 0 : 65;
+      default: ;
+    endcase
+    push(0, d, status);
+    if (!(code == 7 && d.rx == 2) && status != code)
+      error($sformatf("reject code %0d, expected %0d", status, code));
+  end
+
+  // Rule order: the first failing rule gives the code
+  begin
+    desc_s d = make_desc(15, 0, 0, 1, 3, 0);
+    int status;
+    push(0, d, status);
+    if (status != 2) error($sformatf("several failures gave code %0d, expected 2", status));
+  end
+endtask
+
+// QUEUE FULL
+task automatic test_queue_full();
+  int status, value;
+  desc_s d;
+  for (int s = 0; s < DESC_DEPTH; s++) push_ok(0, make_desc(s, 8, 1, 2, 2, 4));
+  apb_read_mask(tb_reg_addr("QUEUE", 0), -1, value);
+  if (value != DESC_DEPTH) error($sformatf("QUEUE %0d after %0d pushes", value, DESC_DEPTH));
+  d = make_desc(8, 8, 1, 2, 2, 4);
+  push(0, d, status);
+  if (status != 1) error($sformatf("push to a full queue gave code %0d", status));
+  d.symbol = 14;
+  push(0, d, status);
+  if (status != 2)
+    error($sformatf("invalid push to a full queue gave code %0d, expected 2", status));
+  for (int s = 0; s < DESC_DEPTH; s++) send(0, make_desc(s, 8, 1, 2, 2, 4));
+  drain();
+  push_ok(0, make_desc(8, 8, 1, 2, 2, 4));
+  send(0, make_desc(8, 8, 1, 2, 2, 4));
+  drain();
+endtask
+
+// COUNTER CLEAR AND IRQ W1C IN THE CYCLE OF AN EVENT
+// A stray beat is counted in CNT_BLOCK. A first run finds the cycle in which
+// the block counts it from o_irq, which follows the status by one cycle. Later
+// runs, from reset with the same timing, clear in that cycle and around it.
+task automatic stray_beat_run(input int clear_offset, input bit clear_irq, output longint irq_cycle,
+                              output int count, output int status);
+  longint start;
+  reset_dut(4);
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), 32'h1_0000);
+  start = cycle;
+  void'(tb_stim_junk(0, 1, 1));
+  irq_cycle = -1;
+  for (int k = 0; k < 64; k++) begin
+    if (clear_offset >= 0 && cycle - start == longint'(clear_offset)) begin
+      // The access completes two cycles after it starts
+      fork
+        if (clear_irq) apb_write(tb_reg_addr("IRQ_STATUS", 0), 32'h1_0000);
+        else apb_write(tb_reg_addr("CNT_BLOCK", 0), 0);
+      join_none
+    end
+    tick();
+    if (irq && irq_cycle < 0) irq_cycle = cycle - start;
+  end
+  apb_read_mask(tb_reg_addr("CNT_BLOCK", 0), 0, count);
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, status);
+endtask
+
+task automatic test_cnt_clear();
+  longint irq_cycle, probe;
+  int count, status, event_offset;
+  stray_beat_run(-1, 1'b0, irq_cycle, count, status);
+  if (irq_cycle < 0 || count != 1) begin
+    error($sformatf("stray beat not counted (CNT_BLOCK %0d, o_irq cycle %0d)", count, irq_cycle));
+    return;
+  end
+  // o_irq first seen in cycle irq_cycle + 1 puts the count in cycle
+  // irq_cycle - 1. An access started at offset k completes in cycle k + 2.
+  event_offset = int'(irq_cycle) - 1;
+  $display("stray beat counted %0d cycles after it was queued", event_offset);
+
+  // A clear in the event cycle keeps the event, one cycle later it clears it
+  stray_beat_run(event_offset - 2, 1'b0, probe, count, status);
+  if (probe != irq_cycle)
+    error($sformatf("o_irq timing moved from %0d to %0d between runs", irq_cycle, probe));
+  if (count != 1)
+    error($sformatf("CNT_BLOCK %0d after a clear in the event cycle, expected 1", count));
+  stray_beat_run(event_offset - 1, 1'b0, probe, count, status);
+  if (count != 0) error($sformatf("CNT_BLOCK %0d after a clear one cycle after the event", count));
+  stray_beat_run(event_offset - 2, 1'b1, probe, count, status);
+  if (!status[16]) error("IRQ_STATUS block cause lost to a W1C in the event cycle");
+  stray_beat_run(event_offset - 1, 1'b1, probe, count, status);
+  if (status[16]) error("IRQ_STATUS block cause not cleared one cycle after the event");
+endtask
+
+// R7: ABORT WITH THREADS IN FLIGHT ON BOTH CARRIERS
+// The same traffic runs twice from reset, with and without the abort, and the
+// other carrier's output must be bit-identical between the runs.
+task automatic abort_pass(input bit do_abort, input int victim);
+  int value;
+  int other = CARRIERS - 1 - victim;
+  desc_s d;
+  tb_stim_seed(77);
+  tb_stim_option("noise_only", 1.0);
+  for (int s = 0; s < 3; s++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      d = make_desc(s, 96, MAX_LAYERS, 4, MAX_QAM_BITS, 4);
+      d.cap = 64;
+      push_ok(c, d);
+      send(c, d);
+    end
+  set_sink(80);
+  while (out_beats[victim] < 2 || out_beats[other] < 2) tick();
+  if (do_abort) begin
+    apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
+    apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+    if (!value[victim]) $display("note: abort finished within one access");
+    for (int k = 0; k < 4000 && value != 0; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+    if (value != 0) error("ABORT still in progress after 4000 accesses");
+    apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+    if (!value[8*victim+6]) error("abort-finished cause not set");
+
+    // The aborted carrier carries on with a new job
+    d = make_desc(9, 16, 1, 2, 4, 4);
+    push_ok(victim, d);
+    send(victim, d);
+  end
+  drain();
+endtask
+
+task automatic test_abort();
+  beat_s first[$];
+  int other = CARRIERS - 1;
+  record_beats = 1'b1;
+  abort_pass(1'b1, 0);
+  if (CARRIERS < 2) return;
+  final_checks();
+  first = recorded[other];
+  reset_dut(4);
+  recorded[other].delete();
+  abort_pass(1'b0, 0);
+  if (first.size() != recorded[other].size())
+    error($sformatf(
+          "carrier %0d: %0d beats with the abort, %0d without",
+          other,
+          first.size(),
+          recorded[other].size()
+          ));
+  foreach (first[k])
+    if (k < recorded[other].size() && !beats_equal(first[k], recorded[other][k]))
+      error($sformatf("carrier %0d beat %0d differs from the clean run", other, k));
+endtask
+
+// ROBUSTNESS MIX
+task automatic test_robust();
+  int c1 = CARRIERS - 1;
+  int sizes[2][$];
+  set_sink(85);
+  for (int s = 0; s < 8; s++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      desc_s d = make_desc(s, 48, MAX_LAYERS, 4, 4, 4);
+      int err = ERR_NONE;
+      d.irc = s % 2;
+      tb_stim_option("sat_frac", 0.02);
+      tb_stim_option("rank2_frac", MAX_LAYERS == 4 ? 0.01 : 0.0);
+      tb_stim_option("sigma2_zero", s == 3 ? 1.0 : 0.0);
+      tb_stim_option("snr_db", 20.0);
+      if (c == 0 && s == 2) err = ERR_TRUNCATE;
+      if (c == c1 && s == 5) err = ERR_OVERLONG;
+      push_ok(c, d);
+      send(c, d, err, err == ERR_TRUNCATE ? 5 : 3);
+      sizes[c].push_back(d.num_re * d.layers * d.qam);
+    end
+  drain();
+  for (int c = 0; c < CARRIERS; c++) begin
+    if (packet_sizes[c].size() != sizes[c].size())
+      error($sformatf(
+            "carrier %0d: %0d packets out, %0d descriptors",
+            c,
+            packet_sizes[c].size(),
+            sizes[c].size()
+            ));
+    foreach (packet_sizes[c][k])
+    if (k < sizes[c].size() && packet_sizes[c][k] != sizes[c][k])
+      error($sformatf(
+            "carrier %0d packet %0d: %0d bytes, descriptor gives %0d",
+            c,
+            k,
+            packet_sizes[c][k],
+            sizes[c][k]
+            ));
+  end
+endtask
+
+// CORNER CASES: boundary ties, cap before any leaf, one layer, clipped bits
+task automatic test_corner();
+  desc_s d;
+  int symbol = 0;
+  tb_stim_option("boundary", 1.0);
+  for (int layers = 1; layers <= MAX_LAYERS; layers++) begin
+    d = make_desc(symbol++, 16, layers, 4, 4, 4);
+    push_ok(0, d);
+    send(0, d);
+  end
+  tb_stim_option("boundary", 0.0);
+
+  // Rank-2 channels at 4 layers, so layers are flagged and erased
+  // Rank-2 channels at 4 layers, so layers are flagged and erased. Every
+  // group has two layers whose r/sigma is near 1, below the 1.25 threshold,
+  // so each of the four groups counts once.
+  if (MAX_LAYERS == 4) begin
+    int rank_start, rank_end;
+    drain();
+    apb_read_mask(tb_reg_addr("CNT_RANK", 0), -1, rank_start);
+    tb_stim_option("rank2_frac", 1.0);
+    d = make_desc(symbol++, 16, 4, 4, 4, 4);
+    push_ok(0, d);
+    send(0, d);
+    drain();
+    tb_stim_option("rank2_frac", 0.0);
+    apb_read_mask(tb_reg_addr("CNT_RANK", 0), -1, rank_end);
+    if (rank_end - rank_start != 4)
+      error($sformatf(
+            "CNT_RANK rose by %0d over four rank-2 groups at 4 layers, expected 4",
+            rank_end - rank_start
+            ));
+  end
+  tb_stim_option("noise_only", 1.0);
+  d = make_desc(symbol++, 32, MAX_LAYERS, 4, MAX_QAM_BITS, 2);
+  d.cap = 1;
+  push_ok(0, d);
+  send(0, d);
+  d = make_desc(symbol++, 32, MAX_LAYERS, 4, 6, 2);
+  d.cap = 3;
+  d.list = 1;
+  push_ok(0, d);
+  send(0, d);
+  tb_stim_option("noise_only", 0.0);
+  tb_stim_option("snr_db", 40.0);
+  d = make_desc(symbol++, 32, 1, 2, 6, 4);
+  push_ok(0, d);
+  send(0, d);
+  d = make_desc(symbol++, 32, 1, 2, MAX_QAM_BITS, 1);
+  d.list = 2;
+  push_ok(0, d);
+  send(0, d);
+  drain();
+endtask
+
+// THROUGHPUT AND LATENCY
+// No sink stalls and a paced source. TREADY must stay high, and every RE's
+// LLRs leave within the latency target of its last input beat.
+task automatic perf_run(input int carriers, input int symbols, input int num_re, input int qam,
+                        input real re_rate, input bit noise, input int noise_from,
+                        input int list = LEAF_MAX);
+  int pushed[CARRIERS];
+  longint worst = 0, total = 0, count = 0, first_in = -1, last_in = 0;
+  int sat, rank, cap, pos, over = 0, cap_hits = 0;
+  for (int c = 0; c < CARRIERS; c++) pushed[c] = 0;
+  set_sink(100);
+  src_beat_rate = re_rate;  // group 4, irc 0: one beat per RE
+  src_ready_low_cycles = 0;
+  src_stall_cycles = 0;
+  src_measure = 1'b1;
+  for (int s = 0; s < symbols; s++)
+    for (int c = 0; c < carriers; c++) begin
+      desc_s d = make_desc(s % 14, num_re, MAX_LAYERS, 4, qam, 4);
+      d.cap  = 64;
+      d.list = list;
+      void'($value$plusargs("LIST=%d", d.list));
+      tb_stim_option("noise_only", noise ? 1.0 : 0.0);
+      tb_stim_option("noise_from", real'(noise_from));
+      tb_stim_option("snr_db", 40.0);
+      wait_queue_room(c, pushed[c], 4);
+      push_ok(c, d);
+      pushed[c]++;
+      send(c, d);
+    end
+  wait_source_empty();
+  src_measure = 1'b0;
+  drain();
+  src_beat_rate = 0.0;
+
+  for (int c = 0; c < CARRIERS; c++)
+    for (int i = 0; tbr_dpi_model_re_flags(model, c, i, sat, rank, cap, pos) != 0; i++) begin
+      longint lat;
+      if (i >= in_cycle[c].size() || pos >= out_cycle[c].size() || out_cycle[c][pos] < 0) begin
+        error($sformatf("carrier %0d RE %0d has no input or output time", c, i));
+        break;
+      end
+      lat = out_cycle[c][pos] - in_cycle[c][i];
+      if (lat > worst) worst = lat;
+      if (lat > longint'(LATENCY_TARGET)) over++;
+      total += lat;
+      count++;
+      if (first_in < 0 || in_cycle[c][i] < first_in) first_in = in_cycle[c][i];
+      if (in_cycle[c][i] > last_in) last_in = in_cycle[c][i];
+    end
+  $display(
+      "MEASURED %s: %0d REs, input rate %.3f RE/cycle, TREADY low %0d cycles, source stalled %0d cycles",
+      test_name, count, real'(count) / real'(last_in - first_in + 1), src_ready_low_cycles,
+      src_stall_cycles);
+  for (int c = 0; c < CARRIERS; c++) begin
+    int s, r, h;
+    re_counts(c, s, r, h);
+    cap_hits += h;
+  end
+  $display("MEASURED %s: %0d REs hit their cap", test_name, cap_hits);
+  $display("MEASURED %s: latency worst %0d cycles, mean %.1f cycles, %0d REs over %0d", test_name,
+           worst, real'(total) / real'(count > 0 ? count : 1), over, LATENCY_TARGET);
+  if (src_ready_low_cycles != 0)
+    error($sformatf("TREADY low for %0d cycles at the target rate", src_ready_low_cycles));
+  if (over != 0)
+    error($sformatf(
+          "%0d REs over the %0d-cycle latency target, worst %0d", over, LATENCY_TARGET, worst));
+endtask
+
+// R11: HEAD-OF-LINE DRAIN
+// The sink stops while traffic keeps coming, then takes every beat. One RE
+// fills one beat in the large build, so the drain rate in REs a cycle is
+// the rate at which egress reads reorder slots.
+task automatic test_hol_drain();
+  longint bytes_before, drained;
+  int re_bytes = MAX_LAYERS * 8;
+  sink_hold = 1'b1;
+  for (int s = 0; s < 2; s++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      desc_s d = make_desc(s, 96, MAX_LAYERS, 4, 8, 4);
+      push_ok(c, d);
+      send(c, d);
+    end
+  wait_cycles(1500);
+  bytes_before = out_bytes;
+  set_sink(100);
+  sink_hold = 1'b0;
+  wait_cycles(65);
+  drained = (out_bytes - bytes_before) / longint'(re_bytes);
+  $display(
+      "MEASURED hol_drain: %0d REs in the first 64 cycles after the sink returned (%.2f a cycle)",
+      drained, real'(drained) / 64.0);
+  if (drained < 51)
+    error($sformatf("head-of-line drain of %0d REs in 64 cycles, below 0.8 a cycle", drained));
+  drain();
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke": test_smoke();
+    "random": test_random(12);
+    "random_long": test_random(60, 1'b1);
+    "stall": test_stall(1);
+    "stall_long": test_stall(4);
+    "full_symbols": test_full_symbols();
+    "reject_middle": test_reject_middle();
+    "missing_tlast": test_missing_tlast();
+    "drop_states": test_drop_states();
+    "reset_mid": test_reset_mid();
+    "regs": test_regs();
+    "reject_codes": test_reject_codes();
+    "queue_full": test_queue_full();
+    "cnt_clear": test_cnt_clear();
+    "abort": test_abort();
+    "robust": test_robust();
+    "corner": test_corner();
+    "perf": perf_run(CARRIERS, 6, 256, MAX_QAM_BITS, SMALL ? 0.25 : 0.5, 1'b1, 0);
+    "perf_clean": perf_run(CARRIERS, 6, 256, MAX_QAM_BITS, SMALL ? 0.25 : 0.5, 1'b0, 0);
+    // R9 and R10: 1,000 easy REs, then pure noise in the same symbol. A list
+    // of one leaf lets the clean REs finish early and fill the surplus.
+    "easy_noise": perf_run(1, 1, 3000, MAX_QAM_BITS, SMALL ? 0.25 : 0.5, 1'b0, 1000, 1);
+    "hol_drain": test_hol_drain();
+    default: error($sformatf("no test named %s", name));
+  endcase
+endtask

@@ -1,0 +1,33 @@
++define+TBR_BUILD_SMALL
+rtl/tbr_pkg.sv
+rtl/tbr_irc_pkg.sv
+rtl/tbr_qr_pkg.sv
+rtl/tbr_fifo.sv
+rtl/tbr_ram_1r1w.sv
+rtl/tbr_cmd.sv
+rtl/tbr_ing.sv
+rtl/tbr_ing_out.sv
+rtl/tbr_irc.sv
+rtl/tbr_irc_apply.sv
+rtl/tbr_irc_buffer.sv
+rtl/tbr_irc_cholesky.sv
+rtl/tbr_irc_factor.sv
+rtl/tbr_irc_inverse.sv
+rtl/tbr_qr.sv
+rtl/tbr_qr_cordic.sv
+rtl/tbr_qr_out.sv
+rtl/tbr_qr_rsqrt.sv
+rtl/tbr_qr_scale.sv
+rtl/tbr_qr_step.sv
+rtl/tbr_rot.sv
+rtl/tbr_disp.sv
+rtl/tbr_disp_pool.sv
+rtl/tbr_disp_queue.sv
+rtl/tbr_srch.sv
+rtl/tbr_srch_expand.sv
+rtl/tbr_list.sv
+rtl/tbr_list_level.sv
+rtl/tbr_llr.sv
+rtl/tbr_egr.sv
+rtl/tbr_egr_lane.sv
+rtl/tbr_top.sv

@@ -84,17 +84,17 @@ Per-QAM constants
 
 The job's ``qam`` field selects three constants. CM is round(2^16 c_M),
 MC is ``(CM + 8) >> 4`` (c_M in internal units) and RTH is
-round(80 c_M), the rank threshold of r/sigma = 1.25 in Q9.6. Any qam value
+round(128 c_M), the rank threshold of r/sigma = 2 in Q9.6. Any qam value
 other than 2, 4, 6 or 8 uses the 1024-QAM row.
 
 =====  ===========  =====  ====  ===
 qam    c_M          CM     MC    RTH
 =====  ===========  =====  ====  ===
-2      1/sqrt(2)    46341  2896  57
-4      1/sqrt(10)   20724  1295  25
-6      1/sqrt(42)   10112  632   12
-8      1/sqrt(170)  5026   314   6
-10     1/sqrt(682)  2510   157   3
+2      1/sqrt(2)    46341  2896  91
+4      1/sqrt(10)   20724  1295  40
+6      1/sqrt(42)   10112  632   20
+8      1/sqrt(170)  5026   314   10
+10     1/sqrt(682)  2510   157   5
 =====  ===========  =====  ====  ===
 
 Decomposition
@@ -225,11 +225,12 @@ parts separately, removes it. The fields of the output record are:
 * ``g[k][r] = fix(sv[ML + r][k], k)`` for k < L and r < X, else 0, with the
   group shift inserted as given below.
 * ``perm[k]`` as chosen by the pivot rule.
-* ``rank[k] = 1`` when k < L and ``r_diag[k] < RTH``, else 0. Because the
-  augmented matrix gives r_kk >= sigma, a layer whose column is spanned by
-  the others has r/sigma close to 1. The threshold of 1.25 flags such a layer
-  and leaves weak but independent layers to the search, which handles them
-  better than an erasure.
+* ``rank[k] = 1`` when k < L and ``r_diag[k] < RTH``, else 0. This flags a
+  layer whose post-detection SNR r_kk^2 / sigma^2 is below about 4. Note that
+  the augmented matrix keeps r_kk above sigma even for a column spanned by
+  the others, where r/sigma is sqrt(1 + |a|^2) for the combining weights a.
+  A lower threshold therefore misses most rank-2 channels, and even this one
+  misses those with large weights.
 * ``job`` and ``group_id`` are copied from the input record.
 
 A scaled R entry larger than 512 lattice units saturates. This happens only

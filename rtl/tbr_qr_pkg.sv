@@ -75,11 +75,11 @@ package tbr_qr_pkg;
 
   function automatic logic [6:0] qam_rth(input logic [QAM_W-1:0] qam);
     unique case (qam)
-      4'd2: return 7'd57;
-      4'd4: return 7'd25;
-      4'd6: return 7'd12;
-      4'd8: return 7'd6;
-      default: return 7'd3;
+      4'd2: return 7'd91;
+      4'd4: return 7'd40;
+      4'd6: return 7'd20;
+      4'd8: return 7'd10;
+      default: return 7'd5;
     endcase
   endfunction
 

@@ -39,7 +39,7 @@ typedef struct {
 static qam_row qam_constants(int qam)
 {
   static const qam_row rows[5] = {
-    {46341, 2896, 57}, {20724, 1295, 25}, {10112, 632, 12}, {5026, 314, 6}, {2510, 157, 3}};
+    {46341, 2896, 91}, {20724, 1295, 40}, {10112, 632, 20}, {5026, 314, 10}, {2510, 157, 5}};
   switch (qam) {
   case 2: return rows[0];
   case 4: return rows[1];

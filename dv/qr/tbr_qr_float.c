@@ -272,11 +272,11 @@ static int float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
       }
   }
 
-  /* rank flags, r/sigma below 1.25, outside a margin around the threshold that
+  /* rank flags, r/sigma below 2, outside a margin around the threshold that
    * also allows for the residual's precision, 2^-12 of the largest entry */
   for (int k = 0; k < L; k++) {
     double r_lsb = creal(r[k][k]) * cm / sigma * LSB;
-    double threshold = floor(1.25 * cm * LSB + 0.5);
+    double threshold = floor(2.0 * cm * LSB + 0.5);
     double margin = RANK_MARGIN + 0.01 * threshold + R_TOL_REL_RANK * r_lsb +
                     G_TOL_COND * r_max * cm / sigma * LSB;
     if (fabs(r_lsb - threshold) < margin)

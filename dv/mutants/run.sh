@@ -2,60 +2,39 @@
 # Applies mutants of mutants.tsv to copies of the project and runs their tests.
 # Usage: dv/mutants/run.sh [-j JOBS] [ID ...]    (every row when no ID is given)
 # A row's test is a unit test target (test-qr), a top-level test (top:NAME), or
-# a suite (suite:top-small), of which the first failing test catches the mutant.
+# the suite suite:top-small, whose first failing test catches the mutant.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
-jobs=1
-if [ "${1:-}" = -j ]; then jobs=$2; shift 2; fi
 out=$root/${BUILD:-build}/mutants
-mkdir -p "$out"
-
 top_small_suite="smoke regs reject_codes queue_full cnt_clear drop_states reset_mid abort robust corner random perf"
 
 run_top() {
   local dir=$1 name=$2 log=$3 build
   build=$(awk -v n="$name" '$1 == n && $3 == "short" { print $2; exit }' dv/tests/cases/tests.txt)
   [ -n "$build" ] || build=small
-  [ -x "$dir/build/tb/$build/Vtbr_tb" ] || \
+  [ -x "$dir/build/tb/$build/Vtbr_tb" ] ||
     make -C "$dir" --no-print-directory BUILD=build "tb-$build" >> "$log" 2>&1 || return 2
   timeout 1200 "$dir/build/tb/$build/Vtbr_tb" +TEST="$name" +verilator+rand+reset+2 > "$dir/$name.log" 2>&1
   grep -q '^TEST PASSED' "$dir/$name.log"
 }
 
-one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$out/$id log status catcher=-
+# ONE MUTANT
+if [ "${1:-}" = --one ]; then
+  id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  dir=$out/$id
   log=$dir/run.log
+  catcher=-
   rm -rf "$dir"
   mkdir -p "$dir"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
-
-  # MUTATE
-  # The operator is replaced once, right of the first assignment on the line.
-  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
-import re, sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-text = open(path).read().split('\n')
-src = text[line - 1]
-match = re.search(r'<=|(?<![=!<>])=(?!=)', src)
-start = match.end() if match else 0
-pos = src.find(old, start)
-if pos < 0:
-    sys.exit(1)
-text[line - 1] = src[:pos] + new + src[pos + len(old):]
-open(path, 'w').write('\n'.join(text))
-PY
-  then
+  if ! python3 dv/mutants/mutate.py "$dir/$file" "$line" "$old" "$new"; then
     printf '%s\tgone\t-\n' "$id"
-    return
+    exit 0
   fi
-
-  # RUN
   status=survived
   case $test in
     suite:top-small | top:*)
-      local names
       if [ "${test#top:}" != "$test" ]; then names=${test#top:}; else names=$top_small_suite; fi
       for name in $names; do
         run_top "$dir" "$name" "$log"
@@ -70,7 +49,8 @@ PY
       if make -C "$dir" --no-print-directory BUILD=build "$test" > "$log" 2>&1; then
         status=survived
       elif grep -qE 'TEST FAILED|Assertion failed|mismatch|FAIL' "$log"; then
-        status=killed; catcher=$test
+        status=killed
+        catcher=$test
       else
         status=build
       fi
@@ -78,26 +58,36 @@ PY
   esac
   printf '%s\t%s\t%s\n' "$id" "$status" "$catcher"
   rm -rf "$dir/build"
-}
-export -f one run_top
-export out root top_small_suite
+  exit 0
+fi
 
+# ALL LISTED MUTANTS
+jobs=1
+if [ "${1:-}" = -j ]; then
+  jobs=$2
+  shift 2
+fi
+mkdir -p "$out"
 awk -F'\t' 'NR > 1' dv/mutants/mutants.tsv |
   while IFS=$'\t' read -r id file line class old new test waiver; do
     if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   done |
-  xargs -0 -n 6 -P "$jobs" bash -c 'one "$@"' _ | tee "$out/results.tsv"
+  xargs -0 -n 6 -P "$jobs" bash dv/mutants/run.sh --one | tee "$out/results.tsv"
 
 killed=$(awk -F'\t' '$2 == "killed"' "$out/results.tsv" | wc -l)
-survivors=$(awk -F'\t' '$2 == "survived" { print $1 }' "$out/results.tsv")
+other=$(awk -F'\t' '$2 == "build" || $2 == "gone"' "$out/results.tsv" | wc -l)
 waived=0
 unwaived=0
-for id in $survivors; do
+for id in $(awk -F'\t' '$2 == "survived" { print $1 }' "$out/results.tsv"); do
   reason=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' dv/mutants/mutants.tsv)
-  if [ -n "$reason" ]; then echo "$id survives, waived: $reason"; waived=$((waived + 1))
-  else echo "$id survives"; unwaived=$((unwaived + 1)); fi
+  if [ -n "$reason" ]; then
+    echo "$id survives, waived: $reason"
+    waived=$((waived + 1))
+  else
+    echo "$id survives"
+    unwaived=$((unwaived + 1))
+  fi
 done
-other=$(awk -F'\t' '$2 == "build" || $2 == "gone"' "$out/results.tsv" | wc -l)
 echo "mutants: $killed killed, $unwaived survived, $waived waived, $other did not build or lost their line"
-[ "$unwaived" -eq 0 ] && [ "$waived" -le 2 ]
+[ "$unwaived" -eq 0 ] && [ "$waived" -le 2 ] && [ "$killed" -gt 0 ]

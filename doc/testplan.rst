@@ -1,0 +1,513 @@
+Test plan
+=========
+
+Tiburon-MIMO is verified against one transaction-level reference model, the
+C fixed-point model in ``dv/model``, which the RTL must match bit for bit.
+Expected values always come from that model or from an independent float
+reference, never from the RTL. We check at three levels:
+
+- The model itself, against float references (exhaustive ML for 4x4 16-QAM,
+  an unbounded best-first list search) and against py3gpp for bit mapping
+  and single-layer LLRs.
+- Unit testbenches for the hardest units: tbr_qr with tbr_rot, one search
+  engine (tbr_srch with tbr_list), and tbr_llr. Each drives its unit from
+  the model's records and compares every output record.
+- The top-level testbench, which drives tbr_top through an APB4 driver and an
+  AXI4-Stream source, takes the output through a sink that stalls at random,
+  and compares every output beat with the model over DPI.
+
+Every run has assertions on and starts from random initial state
+(``--x-initial unique``, ``+verilator+rand+reset+2``). Random tests run on
+fixed seeds. A test passes only when it prints ``TEST PASSED`` and no
+assertion fired.
+
+Benches and make targets
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Bench
+     - Target
+     - Scope
+   * - Model self-test
+     - ``make test-model``
+     - Model sequences and the packing of every record between C and SV,
+       in both builds
+   * - Back-end references
+     - ``make test-back``
+     - Pool, search and LLRs of the model against exhaustive ML and the
+       unbounded list search
+   * - py3gpp check
+     - ``make test-py3gpp``
+     - Gray mapping of every QAM and single-layer LLRs against py3gpp
+   * - Accuracy
+     - ``make accuracy``
+     - Vector error rate against exhaustive ML at 4x4 16-QAM, LLR sign
+       agreement at 4x4 64-QAM and 24 dB (run outside CI)
+   * - QR bench
+     - ``make test-qr``
+     - tbr_qr and tbr_rot on random, rank-deficient and floor cases, both
+       builds, two seeds each
+   * - Engine bench
+     - ``make test-srch``
+     - One tbr_srch with its tbr_list: every QAM and layer count, boundary
+       ties, cap before any leaf, single layer, random traffic under a
+       stalling consumer, reset, expansion rate
+   * - LLR bench
+     - ``make test-llr``
+     - tbr_llr on directed result flavours (ties, no counter-hypothesis,
+       all leaves equal, saturated metrics, empty) and random results with
+       stale records
+   * - Top level
+     - ``make test-top``
+     - The short tests of ``dv/tests/cases/tests.txt`` on both builds
+   * - Top level, long
+     - ``make test-long``
+     - Long random and stall runs on further seeds
+   * - Coverage
+     - ``make coverage``
+     - Short top-level tests and the unit benches with line, branch and
+       cover point coverage
+
+The top-level tests are listed below. A test runs as ``test.build`` in the
+logs, for example ``abort.large``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Test
+     - Builds
+     - Stimulus and checks
+   * - ``smoke``
+     - both
+     - One symbol of one carrier, every beat against the model
+   * - ``random``
+     - both
+     - Twelve symbols per carrier with random descriptors, SNR, exponents,
+       saturation and interferers, source at 80% and sink at 70%
+   * - ``random_long``
+     - both
+     - 200 symbols per carrier with framing errors mixed in (long)
+   * - ``stall``
+     - large
+     - Sink at 0, 10, 50, 90 and 100%, then long stall stretches
+   * - ``full_symbols``
+     - large
+     - Two consecutive 3,276-RE symbols on one carrier, packet sizes and order
+   * - ``reject_middle``
+     - large
+     - A rejected middle descriptor, then a symbol that is pushed and never
+       sent
+   * - ``missing_tlast``
+     - large
+     - Carrier 0 without TLAST, then carrier 1 and carrier 0 again
+   * - ``drop_states``
+     - both
+     - Each drop state (excess, sequence error, no descriptor, aborted
+       packet, beats after reset) ended by a header of the other carrier
+   * - ``reset_mid``
+     - both
+     - Reset with an APB push and a packet in flight, an APB access and the
+       cut packet's tail in the first cycle after reset, then normal traffic
+       and an idle reset
+   * - ``regs``
+     - both
+     - Reset values, every address read, unaligned addresses, random writes
+       with strobes and read back against the model, IRQ enable and W1C
+   * - ``reject_codes``
+     - both
+     - Every reject code and the priority of the rules
+   * - ``queue_full``
+     - both
+     - Eight pushes, a ninth valid and an invalid push to the full queue,
+       then the queue drains and takes a new descriptor
+   * - ``cnt_clear``
+     - both
+     - Counter clear and IRQ W1C in the cycle of an event and one cycle later
+   * - ``abort``
+     - both
+     - Carrier 0 aborted on pure noise with threads of both carriers in
+       flight. The run repeats without the abort, and carrier 1 must be
+       bit-identical between the two
+   * - ``robust``
+     - both
+     - 2% saturated REs, 1% rank-2 groups, sigma squared zero, one truncated
+       and one overlong symbol. Output sizes and counters against the model
+   * - ``corner``
+     - both
+     - Boundary points for every layer count, cap 1 and cap 3 on pure noise,
+       one layer at 64-QAM and the largest QAM with short lists
+   * - ``perf``
+     - both
+     - Pure noise at 0.5 RE a cycle (0.25 small), TREADY must stay high and
+       every RE must leave within 1,024 cycles
+   * - ``perf_clean``
+     - large
+     - As ``perf`` at 40 dB
+   * - ``easy_noise``
+     - large
+     - 1,000 easy REs with a one-leaf list, then pure noise in the same symbol
+   * - ``hol_drain``
+     - large
+     - Sink held off for 1,500 cycles, then at least 51 REs in 64 cycles
+
+Features
+--------
+
+Each feature of the requirements is listed with the tests that check it and
+the cover points that show the case was reached. Cover point names are the
+labels in ``dv/coverage/tbr_cover.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 38 30
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Descriptor push over APB4, shadow configuration per job
+     - ``regs``, ``random``, ``queue_full``, ``test-model``
+     - ``c_queue_full``, ``c_pop_from_full``
+   * - Reject with a code, descriptor kept off the datapath
+     - ``reject_codes``, ``reject_middle``, ``regs``
+     - ``c_reject_symbol``, ``c_reject_num_re``, ``c_reject_sc_range``,
+       ``c_reject_layers``, ``c_reject_rx``, ``c_reject_layers_rx``,
+       ``c_reject_qam``, ``c_reject_group``, ``c_reject_group_div``,
+       ``c_reject_list``, ``c_reject_cap``
+   * - Eight-entry queue per carrier, full queue
+     - ``queue_full``
+     - ``c_reject_queue_full``, ``c_queue_full``
+   * - Abort of one carrier without touching the other
+     - ``abort``, ``drop_states``
+     - ``c_abort``, ``c_abort_active``, ``c_abort_drop``,
+       ``c_abort_both_in_flight``, ``c_abort_beat``, ``c_flush``,
+       ``c_push_during_abort``, ``c_abort_again``
+   * - Sticky counters and interrupt
+     - ``regs``, ``cnt_clear``, ``robust``, ``abort``
+     - ``c_irq``, ``c_framing``, ``c_block_framing``
+   * - Input parsing of channel, covariance and RE beats
+     - ``smoke``, ``random``, ``robust``
+     - ``c_layers_1``, ``c_layers_2``, ``c_layers_3``, ``c_layers_4``
+   * - QPSK to 1024-QAM, Gray mapping of TS 38.211
+     - ``random``, ``corner``, ``test-py3gpp``, ``test-srch``, ``test-llr``
+     - ``c_qam_2``, ``c_qam_4``, ``c_qam_6``, ``c_qam_8``, ``c_qam_10``
+   * - Saturation flag per RE, attenuated LLRs
+     - ``robust``, ``random``, ``test-llr``
+     - ``c_sat_re``, ``c_sat_attenuated``
+   * - Cholesky whitening with a diagonal-loading floor
+     - ``random`` (irc=1 with interferers), ``robust``
+     - ``c_pivot_floor``
+   * - Sorted MMSE QR, sigma squared floor, rank flags
+     - ``test-qr``, ``robust``
+     - ``c_rank_flag``, ``c_rank_erased``
+   * - Double-buffered group store in tbr_rot
+     - ``test-qr``, ``random``
+     - (line coverage of tbr_rot)
+   * - Pool of 32 expansions per RE, cap shrinking as the pool drains
+     - ``perf``, ``easy_noise``, ``corner``
+     - ``c_cap_shrunk``, ``c_surplus_max``, ``c_bonus_max``
+   * - Engine search, lists, pre-decision, greedy completion
+     - ``test-srch``, every top-level test
+     - ``c_leaf_stop``, ``c_no_candidate``, ``c_cap_before_leaf``
+   * - Max-log LLRs, permutation, llr_shift, clipping
+     - ``test-llr``, every top-level test
+     - ``c_bit_no_counter``, ``c_layer_no_counter``
+   * - Reorder buffer of 128 entries, output in subcarrier order
+     - ``full_symbols``, ``hol_drain``, ``random``
+     - ``c_slot_wrap``, ``c_slots_full``
+   * - Output under backpressure
+     - ``stall``, ``random``, ``hol_drain``
+     - ``c_out_backpressure``, ``c_out_stall_long``
+   * - Input backpressure
+     - ``random``, ``stall``
+     - ``c_in_backpressure``
+   * - Throughput and latency targets
+     - ``perf``, ``perf_clean``, ``easy_noise``
+     - ``c_cap_shrunk``
+   * - Robustness mix
+     - ``robust``
+     - ``c_truncated``, ``c_overlong``, ``c_sat_re``, ``c_rank_flag``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 38 30
+
+   * - Case
+     - Tests
+     - Cover points
+   * - Received point exactly on a decision boundary, so children tie
+     - ``corner``, engine bench tie phase, LLR bench ``TIES`` flavours
+     - ``c_child_tie``, ``c_leaf_tie``
+   * - Cap reached before any leaf
+     - ``corner`` (cap 1 and cap 3 on noise), engine bench cap phase
+     - ``c_cap_before_leaf``
+   * - A single layer
+     - ``corner``, ``random``, engine bench single-layer phase
+     - ``c_layers_1``
+   * - A layer with no counter-hypothesis for any bit
+     - ``corner`` (list of one and two leaves), LLR bench ``NO_COUNTER``
+     - ``c_layer_no_counter``
+   * - One carrier aborted with threads in flight on both
+     - ``abort``
+     - ``c_abort_both_in_flight``
+   * - Header in an open symbol (missing TLAST)
+     - ``missing_tlast``, ``drop_states``
+     - ``c_header_closes``
+   * - Short symbol closed out with erased REs
+     - ``robust``
+     - ``c_truncated``, ``c_erased_re``
+   * - Long symbol, excess dropped
+     - ``robust``, ``drop_states``
+     - ``c_overlong``, ``c_excess_beat``
+   * - Wrong beat kind or group index
+     - ``drop_states``, ``random_long``
+     - ``c_sequence``
+   * - Beats with no open packet
+     - ``drop_states``, ``reset_mid``, ``cnt_clear``
+     - ``c_orphan``, ``c_block_framing``
+   * - Header matching no descriptor
+     - ``reject_middle``, ``drop_states``
+     - ``c_no_match``
+   * - Queued descriptor skipped by a later header
+     - ``reject_middle``
+     - ``c_skipped``
+   * - Header with TLAST
+     - ``drop_states``
+     - ``c_header_tlast``
+   * - Header of a carrier the build lacks
+     - ``drop_states`` (small build)
+     - ``c_unbuilt``
+   * - Queue full
+     - ``queue_full``
+     - ``c_reject_queue_full``, ``c_pop_from_full``
+   * - Backpressure on the output while valid
+     - ``stall``, ``hol_drain``
+     - ``c_out_backpressure``, ``c_out_stall_long``
+   * - Reset in mid-traffic, and an access in the first cycle after it
+     - ``reset_mid``, ``drop_states``
+     - ``c_reset_mid_traffic``, ``c_apb_after_reset``,
+       ``c_beat_after_reset``
+
+Invariants
+----------
+
+The four invariants of the requirements are concurrent assertions in the RTL,
+so every bench that instantiates the unit checks them on every cycle. The
+top-level scoreboard checks the third one end to end as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Invariant
+     - Assertions
+     - Runs
+   * - A child's PED never falls below its parent's, and every list is
+       sorted after each merge
+     - tbr_srch_expand ``a_child_not_below_parent``, tbr_list
+       ``a_a_sorted``, ``a_b_sorted``, ``a_e_sorted``, ``a_leaf_sorted``,
+       ``a_exact_grows``
+     - ``test-srch``, every top-level test
+   * - The pre-decided node equals the true minimum
+     - tbr_srch ``a_predecision_is_min``
+     - ``test-srch``, every top-level test
+   * - Each RE enters and leaves exactly once, in order per carrier
+     - tbr_ing_out ``a_re_position``, ``a_re_count``, tbr_disp
+       ``a_slot_order``, ``a_sc_order``, ``a_one_re``, tbr_llr
+       ``a_no_loss``, ``a_refund_once``, tbr_egr_lane ``a_slot_once``,
+       ``a_re_order``. The top-level scoreboard matches every output beat
+       in order against the model and fails on a missing or extra beat
+     - every top-level test, ``test-llr``
+   * - Every thread retires within its cap plus a fixed bound
+     - tbr_srch ``a_within_bound`` (cap plus two expansions per layer)
+     - ``test-srch``, every top-level test
+
+Design review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Id
+     - Case
+     - Tests
+     - Cover points
+   * - R1
+     - Engine loop at one expansion a cycle at 368.64 MHz
+     - ``make synth-engine``, engine bench expansion rate
+     -
+   * - R2
+     - Two full symbols on one carrier, reorder slots across symbols
+     - ``full_symbols``
+     - ``c_full_symbols``, ``c_slot_wrap``
+   * - R3
+     - Clipped bits of one layer at 64-QAM
+     - ``test-py3gpp``, ``corner``
+     - ``c_bit_no_counter``
+   * - R4
+     - Rejected middle descriptor, skipped symbol
+     - ``reject_middle``
+     - ``c_reject_list``, ``c_no_match``, ``c_skipped``
+   * - R5
+     - Missing TLAST followed by the other carrier
+     - ``missing_tlast``
+     - ``c_header_closes``
+   * - R6
+     - Boundary ties under one total order
+     - ``corner``, engine bench tie phase, ``robust`` (sigma squared zero)
+     - ``c_child_tie``, ``c_leaf_tie``
+   * - R7
+     - Abort with threads of both carriers in flight, counters
+     - ``abort``
+     - ``c_abort_both_in_flight``
+   * - R8
+     - Reset in mid-packet, tail counted in the block counter
+     - ``reset_mid``, ``drop_states``
+     - ``c_reset_mid_traffic``, ``c_orphan``, ``c_block_framing``
+   * - R9
+     - Easy stretch at maximum surplus, then pure noise
+     - ``easy_noise``
+     - ``c_surplus_max``, ``c_cap_shrunk``
+   * - R10
+     - Periodic cap hits at 0.5 RE a cycle
+     - ``perf``
+     - ``c_cap_shrunk``
+   * - R11
+     - Head-of-line drain at full rate
+     - ``hol_drain``
+     - ``c_out_stall_long``
+   * - S1
+     - Header ends every drop state
+     - ``drop_states``, ``missing_tlast``
+     - ``c_excess_beat``, ``c_sequence``, ``c_header_closes``
+   * - S2
+     - Engines retiring together on noise
+     - engine bench, ``perf``
+     -
+   * - S3
+     - Consecutive noise symbols, one unrefunded slot per RE
+     - ``perf``
+     - ``c_cap_shrunk``
+   * - S4
+     - Engine accepts an RE only when it can start it
+     - engine bench load timing, ``perf``
+     -
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of both builds with
+Verilator line and branch coverage and the cover points of
+``dv/coverage/tbr_cover.sv``, which are bound into tbr_top and its units. It
+runs the short top-level tests and the QR, engine and LLR benches built with
+coverage, merges the data with ``verilator_coverage``, and prints line and
+branch coverage per RTL file and in total, and every cover point of this plan
+with its count. The target fails when line or branch coverage of the RTL is
+below 90%, when a cover point named in this plan is never hit, or when a
+build or a test outside the known-issues list fails.
+
+Both figures are read from the data file. A line counts as hit when a block
+or branch body containing it ran, and a branch is one direction of an
+``if``, a case item or a conditional operator. A line, branch or cover point
+counts as hit when any instance in either build or in a unit bench hits it.
+Toggle coverage is not collected, because it would lengthen the large
+build, already the longest step, for little gain over the cover points.
+
+Lines are excluded only through ``dv/coverage/exclusions.txt``. An entry
+names the file, the exact text of its first line, the number of lines and
+the reason, so an entry whose line has moved or changed fails the target
+instead of hiding another line. The exclusions are:
+
+- checker code under ```ifndef SYNTHESIS`` in every RTL file,
+- ``irq_mask()`` in tbr_cmd, which only computes a parameter and so never
+  runs in simulation,
+- the saturating arm of the 32-bit counters in tbr_cmd, which needs 2^32
+  events,
+- the ``rx < 2`` arm in tbr_ing, because tbr_cmd rejects such descriptors,
+- the odd-layer arm of the pivot pairs in tbr_qr_step, since both builds
+  have an even number of layers,
+- early returns inside an ``if`` or case arm (the rails of the sample and
+  product clamps in tbr_ing_out, tbr_irc_apply, tbr_qr_out, tbr_qr_scale,
+  tbr_qr_step and tbr_rot, and the QAM factor in tbr_llr). Verilator 5.052
+  places the counter after the return, so such a line never counts even
+  when it runs. A small case with every arm taken shows zero on each.
+
+The merged data, an annotated copy of the sources and the list of missed
+lines are left in ``build/cov``.
+
+Measured coverage
+-----------------
+
+We ran ``make coverage`` on both builds with every short top-level test and
+the QR, engine and LLR benches. Every test passed. The run took 11 minutes
+on two shared cores, rebuilding both top-level testbenches with the unit
+benches already built, and 15 to 16 minutes when unit benches are rebuilt
+too. The long tests and the model benches were not run with coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Hit
+     - Coverage
+   * - RTL lines, after exclusions
+     - 2,937 of 2,960
+     - 99.2%
+   * - RTL branches, after exclusions
+     - 743 of 753
+     - 98.7%
+   * - Cover points of this plan
+     - 63 of 69
+     - 91%
+
+Every file reaches 100% of its lines except tbr_ing (92.9% of lines, 88.6%
+of branches) and tbr_qr_rsqrt (one table entry). One branch is also missed
+in each of tbr_disp_pool and tbr_irc_factor.
+
+Line and branch counts include evaluations made while the block is in reset
+from random initial state. For example the header-with-TLAST arm of tbr_ing
+counts five times in every test, although no test sends such a header. The
+cover points are disabled in reset, so they are the evidence for the cases
+of this plan.
+
+The target fails on these cover points, which no test reaches yet:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cover point
+     - Test that would reach it
+   * - ``c_abort_both_in_flight``
+     - ``abort`` on the large build: by the time both carriers have sent two
+       beats, no search of carrier 0 is left in any engine, so the abort
+       only meets queued output. Aborting within a few hundred cycles of the
+       first header, on longer noise symbols, would reach it.
+   * - ``c_header_closes``
+     - A symbol cut short without TLAST, followed by a header (tbr_ing
+       lines 318 to 332). ``missing_tlast`` sends every RE of its symbol, so
+       the parser sees an overlong symbol instead.
+   * - ``c_header_tlast``
+     - A header beat that carries TLAST, which ends its symbol before the
+       first beat.
+   * - ``c_unbuilt``
+     - A header of carrier 1 sent to the small build, which counts it as a
+       block framing error.
+   * - ``c_push_during_abort``
+     - A push to a carrier while its abort is in progress, which must be
+       kept and used.
+   * - ``c_abort_again``
+     - A second ``ABORT`` write while the first is in progress.
+
+The remaining missed lines are the abort of a symbol during its close-out
+and an abort between a header and its queue lookup in tbr_ing, a refund in
+tbr_disp_pool for the slot being looked up in the same cycle, the
+reciprocal clamp in tbr_irc_factor and one reciprocal square root entry.

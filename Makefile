@@ -35,11 +35,16 @@ VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique -Wall -Wno-fata
 
 UNIT_TESTS :=
 -include dv/*/unit.mk
+include syn/syn.mk
 
-.PHONY: all lint elab test test-top test-long ci clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all lint elab test test-top test-long ci clean mutants $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS)) filelist-check
 
 all: ci
+
+# Every mutant of dv/mutants/mutants.tsv against its test, outside CI
+mutants:
+	bash dv/mutants/run.sh -j $(JOBS)
 
 # Every stage runs even when an earlier one fails, so one run shows them all
 ci:

@@ -1,0 +1,133 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who had only the requirements and the plan. They worked concrete cases
+through it and reported faults they could show. A second reading of the plan
+against the requirements added cases S1 to S4. Every case below held for the
+plan, and the plan was changed as the table says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A 1024-QAM RE sliced by reciprocal multiply needs five to six
+       dependent operations per expansion against a 4-stage loop, which
+       gives 0.8 expansions a cycle, below the pool base.
+     - high
+     - Slice by comparing the residual with thresholds 2k r_nn formed by
+       shift-and-add. Stage plan in the search note.
+     - ``make synth-engine`` (engine loop timing), engine bench rate check
+       (``make test-srch``)
+   * - R2
+     - Two full symbols of 3,276 REs on one carrier with reorder slots
+       numbered within the symbol: the slot index restarts at 0 while the
+       read pointer is at 76, and the second symbol leaves scrambled.
+     - high
+     - Slots numbered by a running RE count per carrier across symbols.
+     - Top-level test ``full_symbols``
+   * - R3
+     - One layer of 64-QAM at 5.3 levels: the four children all have b0 = 0,
+       so the bit is clipped where a full demapper gives about 24.
+     - medium
+     - Clipping is by design. The single-layer LLR check compares every bit
+       for QPSK and 16-QAM, and from 64-QAM up only bits with a
+       counter-hypothesis, with clipped bits checked for sign and maximum.
+     - ``make test-py3gpp``
+   * - R4
+     - The descriptor of symbol 7 is rejected, so packet 7 takes the
+       descriptor of symbol 8 and every later symbol of the carrier runs
+       under the wrong descriptor with nothing flagged.
+     - high
+     - Headers are matched against the queue by symbol. Entries ahead of the
+       match are closed out with erased REs. A packet with no match is
+       dropped.
+     - Top-level test ``reject_middle`` (a rejected middle descriptor and a
+       skipped symbol)
+   * - R5
+     - Carrier 0's last RE beat lacks TLAST, and dropping up to TLAST
+       swallows carrier 1's next packet.
+     - high
+     - A header beat always starts a new packet and closes any open symbol.
+     - Top-level test ``missing_tlast``
+   * - R6
+     - A received point exactly between two PAM levels gives two equal
+       increments, and the merges and the model break the tie differently.
+     - high
+     - One total order (metric, then a tie key unique within the thread) in
+       every comparison.
+     - Engine bench boundary-tie cases (``make test-srch``), top-level
+       ``robust`` with sigma squared at its floor
+   * - R7
+     - Carrier 0 aborted while a thread is near its cap: whether the cap hit
+       is counted depends on timing the model cannot see.
+     - medium
+     - RE-level events travel with the RE and are counted when it leaves.
+     - Top-level tests ``abort`` and ``abort_in_flight``
+   * - R8
+     - Reset during carrier 1's packet, then the packet's tail arrives with
+       no header, and its framing error has no carrier.
+     - medium
+     - Beats with no open packet are dropped through TLAST and counted in
+       the block framing counter.
+     - Top-level test ``reset_mid``
+   * - R9
+     - A long easy stretch keeps the surplus at its maximum, then pure noise
+       arrives while refunds keep coming, the array is oversubscribed and the
+       backlog never drains.
+     - high
+     - 128 X_MAX + S_MAX bounded by the engine capacity over the queue
+       budget, base cap one slot inside capacity, no slot lost between REs.
+     - Top-level test ``easy_noise`` (an easy stretch, then noise)
+   * - R10
+     - One hard RE every 128 on one carrier: a cap-64 slot lives longer than
+       the 256 cycles in which 128 slots fill, so dispatch throttles.
+     - high
+     - cap + levels kept at or below 47 by the pool constants.
+     - Top-level tests ``perf`` and ``easy_noise`` (cap hits on every noise
+       RE)
+   * - R11
+     - Egress draining a head-of-line burst collides with tbr_llr's writes
+       in single-port banks.
+     - medium
+     - Reorder buffers on 1R1W register-file macros.
+     - Top-level test ``hol_drain``, ``make gate-check UNIT=tbr_egr`` (small
+       build, reorder buffer on fakeregfile macros)
+   * - S1
+     - Carrier 0's last RE beat lacks TLAST (or carrier 0 is aborted with
+       its source stopped mid-packet) and the drop that waits for TLAST
+       consumes carrier 1's next packet.
+     - high
+     - Any header beat ends every drop state and is parsed as a new packet.
+     - Top-level tests ``drop_states``, ``missing_tlast`` and
+       ``header_closes``
+   * - S2
+     - Eight engines retire together on noise. tbr_llr takes one a cycle, so
+       the last threads reach their next slot with their leaves unread.
+     - high
+     - A result buffer per engine. A retiring thread copies its leaves there
+       and waits only when the buffer is full.
+     - Engine bench with several threads stopping together
+       (``make test-srch``), top-level ``perf``
+   * - S3
+     - On noise the pool hands out its one spare slot after 64 REs, so the
+       engines need 100% use and any lost slot builds a backlog.
+     - high
+     - Each RE reserves one extra slot that is never refunded
+       (r = cap + levels + 1).
+     - Top-level test ``perf`` (pure noise on both carriers)
+   * - S4
+     - An RE loaded into an engine whose four threads just started long
+       searches waits 172 cycles, its reorder slot lives 408 cycles, and
+       dispatch stalls behind it.
+     - high
+     - An engine accepts a pending RE only when it can start it within one
+       loop pass, so the shared dispatch queue serves whichever engine
+       frees first.
+     - Engine bench rate check (``make test-srch``), top-level ``perf``

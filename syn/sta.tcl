@@ -1,0 +1,146 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(TBR_STAGE)
+set summary_file $::env(TBR_SUMMARY)
+set failures {}
+
+if { $stage == "synth" } {
+  load_design 1_synth.odb 1_synth.sdc
+
+  # The reset net has no buffer tree before placement, so its slew would
+  # swamp every path. Reset timing is signed off after routing instead.
+  set_false_path -from [get_ports i_rst_n]
+} elseif { $stage == "route" } {
+  load_design 5_route.odb 5_route.sdc
+  set_propagated_clock [all_clocks]
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
+} else {
+  error "unknown stage $stage"
+}
+
+set block [ord::get_db_block]
+set lines {}
+
+proc record { key value } {
+  global lines
+  lappend lines "$key $value"
+}
+
+# CELLS, FLOPS AND MACROS
+set cells 0
+set macros {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [string match fakeregfile* [$master getName]] } {
+    lappend macros [$inst getName]
+  } elseif { [$master getType] == "CORE" || [string match CORE_TIE* [$master getType]] } {
+    incr cells
+  }
+}
+set flops [llength [all_registers -edge_triggered -cells]]
+set latches [llength [all_registers -level_sensitive -cells]]
+record cells $cells
+record flops $flops
+record latches $latches
+record macros [llength $macros]
+if { $latches != 0 } {
+  lappend failures "$latches latches"
+}
+
+foreach owner [env_var_or_empty TBR_MACRO_OWNERS] {
+  set count 0
+  foreach name $macros {
+    if { [string match "${owner}*" $name] } {
+      incr count
+    }
+  }
+  record "macros_in $owner" $count
+  if { $count == 0 } {
+    lappend failures "no fakeregfile macro under $owner"
+  }
+}
+
+# TIMING PER CORNER
+# Hold is repaired after clock tree synthesis, so before placement it is
+# reported but not judged.
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -corner $corner -path_delay $delay \
+                -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+    if { [llength $ends] == 0 } {
+      error "no $check path timed at corner $corner"
+    }
+    set worst [lindex $ends 0]
+    set slack [get_property $worst slack]
+    record "${check}_slack $corner" [format %.1f $slack]
+    record "${check}_from $corner" [get_full_name [get_property $worst startpoint]]
+    record "${check}_to $corner" [get_full_name [get_property $worst endpoint]]
+    if { $slack < 0 && ($check == "setup" || $stage == "route") } {
+      lappend failures "negative $check slack at $corner"
+    }
+  }
+}
+# Register to register alone, which the port budgets do not touch
+foreach corner $::env(CORNERS) {
+  set ends [find_timing_paths -corner $corner -path_delay max -group_path_count 1 \
+              -endpoint_path_count 1 -sort_by_slack \
+              -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+  if { [llength $ends] == 0 } {
+    error "no register to register path timed at corner $corner"
+  }
+  set worst [lindex $ends 0]
+  record "internal_setup_slack $corner" [format %.1f [get_property $worst slack]]
+  record "internal_setup_from $corner" [get_full_name [get_property $worst startpoint]]
+  record "internal_setup_to $corner" [get_full_name [get_property $worst endpoint]]
+}
+
+report_checks -corner WC -path_delay max -format full_clock_expanded \
+  -fields {fanout cap slew} -digits 1
+report_checks -corner BC -path_delay min -format full_clock_expanded -digits 1
+
+# ROUTING
+if { $stage == "route" } {
+  set unrouted 0
+  foreach net [$block getNets] {
+    if { [$net getSigType] != "SIGNAL" } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] == "NULL" } {
+      incr unrouted
+    }
+  }
+  record unrouted_nets $unrouted
+  if { $unrouted != 0 } {
+    lappend failures "$unrouted unrouted nets"
+  }
+
+  # The router writes one "violation type" entry per marker.
+  set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+  set drc_count 0
+  set handle [open $drc_file]
+  foreach line [split [read $handle] "\n"] {
+    if { [string match "*violation type*" $line] } {
+      incr drc_count
+    }
+  }
+  close $handle
+  record drc_violations $drc_count
+  if { $drc_count != 0 } {
+    lappend failures "$drc_count router DRC violations"
+  }
+}
+
+# VERDICT
+if { [llength $failures] == 0 } {
+  record result PASS
+} else {
+  record result "FAIL: [join $failures {, }]"
+}
+set handle [open $summary_file w]
+puts $handle [join $lines "\n"]
+close $handle
+puts [join $lines "\n"]

@@ -1,0 +1,75 @@
+FLOW_HOME ?= /opt/orfs/flow
+IVERILOG ?= iverilog
+VVP ?= vvp
+SYN_BUILD := $(BUILD)/syn
+SYN_CORES ?= 3
+UNIT ?= tbr_egr
+SYN_UNITS := tbr_cmd tbr_ing tbr_irc tbr_qr tbr_rot tbr_disp tbr_srch tbr_llr tbr_egr
+
+# RAM wrappers that must land on fakeregfile macros, per synthesized top
+MACRO_OWNERS_tbr_top := u_egr u_rot*u_wait u_irc*u_wait
+MACRO_OWNERS_tbr_egr := g_carrier
+MACRO_OWNERS_tbr_rot := u_wait
+MACRO_OWNERS_tbr_irc := u_wait
+
+.PHONY: synth synth-unit synth-units pnr gate-check
+
+# STOCK FLOW
+# Arguments: work folder, top module, build. Our own make flags are dropped,
+# so the flow runs serially with its own defaults.
+orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
+  make --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk TBR_ROOT=$(CURDIR) \
+  WORK_HOME=$(abspath $(1)) DESIGN_NAME=$(2) TBR_BUILD=$(3) NUM_CORES=$(SYN_CORES)
+
+# Arguments: work folder, top module, build, stage. The summary is removed
+# first, so a run that stops early leaves no verdict behind.
+define sta_check
+	rm -f $(1)/$(4).summary
+	$(call orfs,$(1),$(2),$(3)) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	  RUN_LOG_NAME_STEM=sta_$(4) TBR_STAGE=$(4) TBR_SUMMARY=$(abspath $(1))/$(4).summary \
+	  TBR_MACRO_OWNERS="$(MACRO_OWNERS_$(2))" > $(1)/sta_$(4).log 2>&1 || true
+	@echo "$(2) $(3) build, $(4):"
+	@cat $(1)/$(4).summary 2>/dev/null || \
+	  { echo "no timing summary, see $(1)/sta_$(4).log"; exit 1; }
+	@grep -qx "result PASS" $(1)/$(4).summary
+endef
+
+# FULL-SIZE SYNTHESIS
+synth:
+	@mkdir -p $(SYN_BUILD)/large
+	$(call orfs,$(SYN_BUILD)/large,tbr_top,large) synth
+	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth)
+
+# One unit of the large build, for when the whole top does not fit
+synth-unit:
+	@mkdir -p $(SYN_BUILD)/large-$(UNIT)
+	$(call orfs,$(SYN_BUILD)/large-$(UNIT),$(UNIT),large) synth
+	$(call sta_check,$(SYN_BUILD)/large-$(UNIT),$(UNIT),large,synth)
+
+# Every unit in turn, each judged on its own
+synth-units:
+	@failed=""; for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	[ -z "$$failed" ] || { echo "synthesis checks failed:$$failed"; exit 1; }
+
+# LAYOUT
+pnr:
+	@mkdir -p $(SYN_BUILD)/small-$(UNIT)
+	$(call orfs,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small) route
+	$(call sta_check,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small,route)
+
+# GATE-LEVEL RESET CHECK
+GATE_DIR = $(SYN_BUILD)/gate-$(UNIT)
+GATE_NETLIST = $(GATE_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+
+gate-check:
+	@test -f syn/$(UNIT)_gate_tb.sv || { echo "no gate-level testbench for $(UNIT)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	$(call orfs,$(GATE_DIR),$(UNIT),small) synth
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/gate_tb.vvp -s $(UNIT)_gate_tb \
+	  -DTBR_BUILD_SMALL rtl/tbr_pkg.sv syn/$(UNIT)_gate_tb.sv syn/tbr_fakeregfile.v $(GATE_NETLIST) $(GATE_CELLS)
+	$(VVP) -n $(GATE_DIR)/gate_tb.vvp | tee $(GATE_DIR)/gate_check.log
+	@grep -qx "GATE CHECK PASSED" $(GATE_DIR)/gate_check.log

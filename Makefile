@@ -136,19 +136,21 @@ test-long:
 # Unit tests first, then the top level. Every target runs, so the summary
 # counts them all.
 test:
-	@pass=0; fail=0; \
+	@pass=0; fail=0; known=0; \
 	mkdir -p $(BUILD); unit_status=0; \
 	for t in $(UNIT_TESTS); do \
 	  if $(MAKE) --no-print-directory $$t > $(BUILD)/$$t.log 2>&1; then \
 	    echo "PASS  $$t"; pass=$$((pass+1)); \
 	  elif grep -q "^$$t " $(KNOWN_ISSUES) 2>/dev/null; then \
-	    echo "KNOWN $$t (see $(BUILD)/$$t.log)"; fail=$$((fail+1)); \
+	    echo "KNOWN $$t (see $(BUILD)/$$t.log)"; known=$$((known+1)); \
 	  else echo "FAIL  $$t (see $(BUILD)/$$t.log)"; fail=$$((fail+1)); unit_status=1; fi; \
 	done; \
 	$(MAKE) --no-print-directory test-top | tee $(BUILD)/test-top.log; top=$${PIPESTATUS[0]}; \
 	tp=$$(tail -1 $(BUILD)/test-top.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed.*/\1/p'); \
 	tf=$$(tail -1 $(BUILD)/test-top.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed.*/\2/p'); \
+	tk=$$(tail -2 $(BUILD)/test-top.log | sed -n 's/^\([0-9]*\) known issues failed.*/\1/p'); \
 	[ -n "$$tp" ] || { tp=0; tf=1; top=1; }; \
+	echo "$$((known+$${tk:-0})) known issues failed as listed in $(KNOWN_ISSUES)"; \
 	echo "$$((pass+tp)) passed, $$((fail+tf)) failed"; \
 	[ $$unit_status -eq 0 ] && [ $$top -eq 0 ]
 

@@ -26,7 +26,7 @@ run_one() {
   fi
 }
 
-# Known issues still run and count as failed, but do not fail the run
+# Known issues still run and are reported, but do not fail the run
 ids=()
 while read -r test bin k args; do
   case "$test" in '' | '#'*) continue ;; esac
@@ -39,15 +39,16 @@ while read -r test bin k args; do
 done < "$list"
 wait
 
-pass=0 fail=0 hard=0
+pass=0 known_fail=0 hard=0
 for id in "${ids[@]}"; do
   line=$(cat "$results/$id" 2> /dev/null || echo "FAIL  $id: no result")
   echo "$line"
   case "$line" in
     PASS*) pass=$((pass + 1)) ;;
-    KNOWN*) fail=$((fail + 1)) ;;
-    *) fail=$((fail + 1)) hard=$((hard + 1)) ;;
+    KNOWN*) known_fail=$((known_fail + 1)) ;;
+    *) hard=$((hard + 1)) ;;
   esac
 done
-echo "$pass passed, $fail failed"
+echo "$known_fail known issues failed as listed in $known"
+echo "$pass passed, $hard failed"
 [ "$hard" -eq 0 ]

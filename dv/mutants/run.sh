@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Applies mutants of mutants.tsv to copies of the project and runs their tests.
 # Usage: dv/mutants/run.sh [-j JOBS] [ID ...]    (every row when no ID is given)
-# A row's test is a unit test target (test-qr), a top-level test (top:NAME), or
-# the suite suite:top-small, whose first failing test catches the mutant.
+# A row's test is a unit test target (test-qr), top-level tests (top:NAME,NAME),
+# or the suite suite:top-small, whose first failing test catches the mutant.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -35,7 +35,7 @@ if [ "${1:-}" = --one ]; then
   status=survived
   case $test in
     suite:top-small | top:*)
-      if [ "${test#top:}" != "$test" ]; then names=${test#top:}; else names=$top_small_suite; fi
+      if [ "${test#top:}" != "$test" ]; then names=${test#top:}; names=${names//,/ }; else names=$top_small_suite; fi
       for name in $names; do
         run_top "$dir" "$name" "$log"
         case $? in

@@ -231,12 +231,14 @@ Stage  In the loop                               Beside the loop
 =====  ========================================  ================================
 1      Start a pending job in an idle context.   First A and B merge level, with
        Select ``cb`` by the last pre-decision.   ``cb`` removed and E inserted.
-       Form ``a``, ``r_k`` and the multiples     Exact metrics of E. Leaf merge
-       ``j r_k`` by shift-and-add. Differences   levels 1 and 2. Products of the
-       of the other heads to ``cb``              ``cb`` path for ``b_(k-1)``
-2      Compare ``a`` with every multiple,        Second merge level. Leaf merge
-       giving ``q``. Least of the other heads    levels 3 and 4. Adder tree of
-                                                 the partial residual
+       Select ``r_k`` and the row                Exact metrics of E. Leaf merge
+       ``r_off[k-1]`` of the next layer.         levels 1 and 2
+       Differences of the other heads to ``cb``
+2      Form ``a`` and the multiples ``j r_k``    Second merge level. Leaf merge
+       by shift-and-add, and compare ``a`` with  levels 3 and 4. Products of the
+       every multiple, giving ``q``. Least of    ``cb`` path for ``b_(k-1)`` and
+       the other heads                           the adder tree of the partial
+                                                 residual
 3      Child symbols from ``q``. Child errors    Third merge level. Last leaf
        ``p`` from the selected multiples         merge level and worst leaf.
                                                  ``r_off[k-1][k]`` times each
@@ -245,6 +247,17 @@ Stage  In the loop                               Beside the loop
        and termination test                      build). Exact squares. Child
                                                  metrics and residuals. Retire
 =====  ========================================  ================================
+
+Stage 1 only selects. The layer of ``cb`` follows from the depth of the
+selected head and is known late in the cycle, so every product that needs the
+layer (the multiples ``j r_k`` and the products of the path) is formed from
+registered operands in stage 2. The node select reads the context registers
+only (``busy`` and ``next``). A job that starts in an idle context takes the
+root, and an idle context that starts nothing is never written, so the epoch
+check of the pending job stays off the select. The pending register takes the
+job record whenever it is free or starting, and its valid flag alone follows
+the accepted load, which keeps the stop decision of stage 4 off the enable of
+the record.
 
 The error magnitudes need no absolute value, because ``q`` tells the sign of
 ``a - v r_k`` for every child. The exact square of each child is a 16x16
@@ -271,25 +284,54 @@ Timing
 (``read_slang``, ABC mapping to the ASAP7 RVT slow-corner libraries with a
 2,713 ps target and ABC's own buffering) and times the netlist with OpenSTA at
 368.64 MHz. The clock is ideal, there are no wire parasitics, and inputs and
-outputs have zero external delay. The engine has about 146,000 cells, 31,600
+outputs have zero external delay. The engine has about 144,000 cells, 31,000
 of them flops.
 
-The worst register-to-register path takes 2.33 ns (slack +0.37 ns). It runs
-from the busy flag of the context in stage 1 through the job select, the
-diagonal of the level and the multiples ``j r_k`` into the stage 2 registers.
-``o_load_ready`` settles at 1.56 ns, which leaves about 1.1 ns of the cycle
-to ``tbr_disp``. The figure has no placement behind it, and the unbuffered
-fanout of the context registers is only partly repaired by ABC.
+``make place-engine`` takes that netlist through OpenROAD. It removes the
+synthesis buffers, places the cells at 40% utilization and 50% density, runs
+``repair_design`` and two passes of ``repair_timing``, and times the result
+at the slow corner with parasitics estimated from placement. The clock is
+still ideal and nothing is routed. Buffer removal inside ``repair_timing`` is
+skipped, because it crashes the OpenROAD build that we use.
 
-A rough check with placement was also run by hand, outside the target. It
-took the netlist mapped without ABC buffering through OpenROAD global
-placement at 50% density, ``repair_design`` and two passes of
-``repair_timing``, with parasitics estimated from placement. The worst slack
-was -1.49 ns before ``repair_timing`` and -0.31 ns after it, with 300
-endpoints failing. The worst path is the stage 1 slicing path above (job
-select, layer, diagonal, multiples), so timing after placement is not closed.
-The next step is to select the diagonal of each head's layer one cycle early,
-when the heads leave stage 4.
+We measured:
+
+==========================================  =====================  ==========================
+Run                                         Worst slack            Failing endpoints
+==========================================  =====================  ==========================
+``make synth-engine``                       +0.68 ns               none
+``make place-engine``                       -0.11 ns               198 (TNS -6.4 ns)
+==========================================  =====================  ==========================
+
+Before placement the worst register-to-register path takes 2.02 ns, from the
+read pointer of the result buffer back into itself. Most of it is the flop
+driving the wide result select without buffers, which ABC leaves to the
+placement repair. ``o_load_ready`` settles at 1.58 ns, which leaves about
+1.1 ns of the cycle to ``tbr_disp``.
+
+Timing after placement is not closed. The failing endpoints are:
+
+* the first level of the A and B merges in stage 1 (41)
+* the first two leaf merge levels in stage 1 (91) and the next two in stage 2
+  (32)
+* the leaf write of the result buffer (31)
+* a few bits of the slicing path and of the child errors (3)
+
+The same run on the engine before this restructuring gave -0.24 ns with 297
+endpoints failing, led by the products of the path in stage 1. Moving them and
+the multiples ``j r_k`` into stage 2 removed that path. Two further changes
+measured worse after placement and were taken out again:
+
+* forming the head differences for every choice before the select (-0.53 ns,
+  more than 1,000 endpoints)
+* with that, also decoding the level of every head before the select
+  (-0.40 ns, 936 endpoints)
+
+Both add load to the context and head registers, which also drive the merges.
+In the first run the worst path ran from the ``busy`` flag of the context
+through its buffer tree into the first A and B merge level. The next step is
+a copy of the head and context registers for the engine, so that the merge
+networks get their own drivers.
 
 Ports and handshakes
 --------------------

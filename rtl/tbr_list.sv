@@ -6,7 +6,6 @@ module tbr_list
     localparam int DEPTH_W = $clog2(MAX_LEVELS + 1),
     localparam int RES_W = 24,  // residual, exact in units of 2^-6
     localparam int KEY_W = 1 + METRIC_W + TIE_W,  // absent, approximate metric, tie key
-    localparam int ITER_W = TIE_W - 2,
     localparam int CAND_W = KEY_W + METRIC_W + PATH_W + DEPTH_W + 2 * RES_W,
     localparam int NODE_W = KEY_W + METRIC_W + PATH_W
 ) (

@@ -188,6 +188,7 @@ module tbr_srch
 
   // STAGE 1: SELECT THE CURRENT BEST
   logic expand1;
+  next_e sel1;
   cand_t node1;
   cand_t root1;
   cand_t a1;
@@ -203,6 +204,11 @@ module tbr_srch
   other_t [2:0] other1;
 
   assign expand1 = ctl1.busy && (ctl1.mode != MODE_HOLD);
+
+  // The node is selected by the context registers alone, which keeps the epoch check of the
+  // pending job off the slicing path. A started job takes the root either way, and an idle pass
+  // is never written.
+  assign sel1    = ctl1_r.busy ? ctl1_r.next : NEXT_ROOT;
   assign a1      = cand_t'(head_a[0]);
   assign a2      = cand_t'(head_a[1]);
   assign b1      = cand_t'(head_b[0]);
@@ -217,7 +223,7 @@ module tbr_srch
     root1.res_re = RES_W'(job1.y_hat[top_layer].re);
     root1.res_im = RES_W'(job1.y_hat[top_layer].im);
 
-    unique case (ctl1.next)
+    unique case (sel1)
       NEXT_A:  node1 = a1;
       NEXT_B:  node1 = b1;
       NEXT_E:  node1 = e1;
@@ -228,7 +234,7 @@ module tbr_srch
     other1[0] = '{absent: a1.absent, approx: a1.approx, tie: a1.tie, diff: '0, list: NEXT_A};
     other1[1] = '{absent: b1.absent, approx: b1.approx, tie: b1.tie, diff: '0, list: NEXT_B};
     other1[2] = '{absent: e1.absent, approx: e1.approx, tie: e1.tie, diff: '0, list: NEXT_A};
-    unique case (ctl1.next)
+    unique case (sel1)
       NEXT_A: begin
         other1[0] = '{
             absent: a2.absent,
@@ -331,7 +337,7 @@ module tbr_srch
   tbr_list u_list (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_s1_sel         (expand1 ? ctl1.next : NEXT_ROOT),
+      .i_s1_sel         ((ctl1_r.busy && ctl1_r.mode != MODE_HOLD) ? ctl1_r.next : NEXT_ROOT),
       .i_s1_clear       (!ctl1_r.busy),
       .o_s1_head_a      (head_a),
       .o_s1_head_b      (head_b),
@@ -476,8 +482,10 @@ module tbr_srch
     job_next_r <= job_r[ctl4_r.tid];
   end
 
+  // The job is taken whenever the pending register is free or starts, and marked valid only on
+  // an accepted load. This keeps the stop decision of stage 4 off the enable of the whole record.
   always_ff @(posedge i_clk) begin
-    if (i_load_valid && o_load_ready) begin
+    if (i_load_valid && (!pend_valid_r || inject)) begin
       pend_r <= i_search;
       for (int layer = 0; layer < MAX_LAYERS; layer++) begin
         if ($signed(i_search.r_diag[layer]) <= 0) begin

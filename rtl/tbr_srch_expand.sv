@@ -7,8 +7,7 @@ module tbr_srch_expand
     localparam int RES_W = 24,  // residual, exact in units of 2^-6
     localparam int KEY_W = 1 + METRIC_W + TIE_W,  // absent, approximate metric, tie key
     localparam int ITER_W = TIE_W - 2,
-    localparam int CAND_W = KEY_W + METRIC_W + PATH_W + DEPTH_W + 2 * RES_W,
-    localparam int NODE_W = KEY_W + METRIC_W + PATH_W
+    localparam int CAND_W = KEY_W + METRIC_W + PATH_W + DEPTH_W + 2 * RES_W
 ) (
     input logic i_clk,
 
@@ -68,16 +67,16 @@ module tbr_srch_expand
 
   typedef struct packed {
     cand_t                         node;
-    logic                          part;     // 0 real, 1 imaginary level
-    logic                          bottom;   // layer 0
+    logic                          part;      // 0 real, 1 imaginary level
+    logic                          bottom;    // layer 0
     logic                          leaves;
     logic [$clog2(MAX_LEVELS)-1:0] level;
-    logic [PAM_BITS-1:0]           pam_max;  // M - 1
+    logic [PAM_BITS-1:0]           pam_max;   // M - 1
     logic                          qpsk;
     logic                          neg;
-    logic [MAG_W-1:0]              mag;
-    logic [MULT_N:1][MULT_W-1:0]   mult;
-    cplx_lat_t                     r_cross;  // r_off[k-1][k]
+    logic signed [RES_W-1:0]       part_res;
+    logic [LAT_W-1:0]              r_kk;
+    cplx_lat_t                     r_cross;   // r_off[k-1][k]
   } slice_t;
 
   // STAGE 1: CURRENT BEST AND ITS LEVEL
@@ -85,108 +84,120 @@ module tbr_srch_expand
   logic        [LAYER_IDX_W-1:0] layer1;
   logic        [LAYER_IDX_W-1:0] target1;
   logic signed [      RES_W-1:0] part_res1;
-  logic        [      LAT_W-1:0] r_kk1;
   slice_t                        slice1;
-  term_t       [ MAX_LAYERS-1:0] terms1;
+  cplx_lat_t   [ MAX_LAYERS-1:0] row1;
   cplx_lat_t                     y_target1;
 
-  // Only some fields of these records are read here.
+  // Only the low bits of the layer are used.
   /* verilator lint_off UNUSEDSIGNAL */
   int                            layer_int;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    node1          = cand_t'(i_s1_node);
-    layer_int      = int'(i_s1_layers) - 1 - int'(node1.depth[DEPTH_W-1:1]);
-    layer1         = LAYER_IDX_W'(layer_int);
-    target1        = layer1 - 1'b1;
-    part_res1      = node1.depth[0] ? node1.res_im : node1.res_re;
-    r_kk1          = LAT_W'(i_s1_r_diag[layer1]);
+    node1           = cand_t'(i_s1_node);
+    layer_int       = int'(i_s1_layers) - 1 - int'(node1.depth[DEPTH_W-1:1]);
+    layer1          = LAYER_IDX_W'(layer_int);
+    target1         = layer1 - 1'b1;
+    part_res1       = node1.depth[0] ? node1.res_im : node1.res_re;
 
-    slice1.node    = node1;
-    slice1.part    = node1.depth[0];
-    slice1.bottom  = (layer1 == '0);
-    slice1.leaves  = (DEPTH_W'(node1.depth + 1'b1) == DEPTH_W'({i_s1_layers, 1'b0}));
-    slice1.level   = {layer1, node1.depth[0]};
-    slice1.pam_max = PAM_BITS'((1 << int'(i_s1_qam[QAM_W-1:1])) - 1);
-    slice1.qpsk    = (i_s1_qam == QAM_W'(2));
-    slice1.neg     = part_res1[RES_W-1];
-    slice1.mag     = MAG_W'(part_res1[RES_W-1] ? -part_res1 : part_res1);
-    slice1.r_cross = i_s1_r_off[target1][layer1];
+    slice1.node     = node1;
+    slice1.part     = node1.depth[0];
+    slice1.bottom   = (layer1 == '0);
+    slice1.leaves   = (DEPTH_W'(node1.depth + 1'b1) == DEPTH_W'({i_s1_layers, 1'b0}));
+    slice1.level    = {layer1, node1.depth[0]};
+    slice1.pam_max  = PAM_BITS'((1 << int'(i_s1_qam[QAM_W-1:1])) - 1);
+    slice1.qpsk     = (i_s1_qam == QAM_W'(2));
+    slice1.neg      = part_res1[RES_W-1];
+    slice1.part_res = part_res1;
+    slice1.r_kk     = LAT_W'(i_s1_r_diag[layer1]);
+    slice1.r_cross  = i_s1_r_off[target1][layer1];
 
-    // Multiples of the diagonal by shift-and-add
-    for (int mul = 1; mul <= MULT_N; mul++) begin
-      slice1.mult[mul] = MULT_W'(r_kk1) * MULT_W'(mul);
-    end
-
-    // Products of the path for the residual of the next layer
-    y_target1 = i_s1_y_hat[target1];
+    // Row of the next layer, zero left of the path
+    y_target1       = i_s1_y_hat[target1];
     for (int col = 0; col < MAX_LAYERS; col++) begin
-      logic signed [PAM_W-1:0] sym_re;
-      logic signed [PAM_W-1:0] sym_im;
-      sym_re = node1.path[2*col];
-      sym_im = node1.path[2*col+1];
-      if (col > int'(target1)) begin
-        terms1[col].rr_sr = PROD_W'(i_s1_r_off[target1][col].re * sym_re);
-        terms1[col].ri_si = PROD_W'(i_s1_r_off[target1][col].im * sym_im);
-        terms1[col].rr_si = PROD_W'(i_s1_r_off[target1][col].re * sym_im);
-        terms1[col].ri_sr = PROD_W'(i_s1_r_off[target1][col].im * sym_re);
-      end else begin
-        terms1[col] = '0;
-      end
+      row1[col] = (col > int'(target1)) ? i_s1_r_off[target1][col] : '0;
     end
   end
 
+  // The diagonal and the row are only selected in stage 1, and their products are formed in
+  // stage 2, which keeps every multiplier off the late layer select.
   slice_t                     slice2_r;
-  term_t     [MAX_LAYERS-1:0] terms2_r;
+  cplx_lat_t [MAX_LAYERS-1:0] row2_r;
   cplx_lat_t                  y_target2_r;
 
   always_ff @(posedge i_clk) begin
     slice2_r    <= slice1;
-    terms2_r    <= terms1;
+    row2_r      <= row1;
     y_target2_r <= y_target1;
   end
 
   // STAGE 2: SLICE BY COMPARISON
-  logic        [PAM_BITS-1:0] count2;
-  logic signed [   RES_W-1:0] partial_re2;
-  logic signed [   RES_W-1:0] partial_im2;
+  logic        [     MAG_W-1:0]             mag2;
+  logic        [      MULT_N:1][MULT_W-1:0] mult2;
+  term_t       [MAX_LAYERS-1:0]             terms2;
+  logic        [  PAM_BITS-1:0]             count2;
+  logic signed [     RES_W-1:0]             partial_re2;
+  logic signed [     RES_W-1:0]             partial_im2;
 
   always_comb begin
+    mag2 = MAG_W'(slice2_r.part_res[RES_W-1] ? -slice2_r.part_res : slice2_r.part_res);
+
+    // Multiples of the diagonal by shift-and-add
+    for (int mul = 1; mul <= MULT_N; mul++) begin
+      mult2[mul] = MULT_W'(slice2_r.r_kk) * MULT_W'(mul);
+    end
+
     count2 = '0;
     for (int mul = 1; mul <= MULT_N; mul++) begin
-      if (PAM_BITS'(mul) <= slice2_r.pam_max && slice2_r.mag >= MAG_W'(slice2_r.mult[mul])) begin
+      if (PAM_BITS'(mul) <= slice2_r.pam_max && mag2 >= MAG_W'(mult2[mul])) begin
         count2 = PAM_BITS'(mul);
       end
+    end
+
+    // Products of the path for the residual of the next layer
+    for (int col = 0; col < MAX_LAYERS; col++) begin
+      logic signed [PAM_W-1:0] sym_re;
+      logic signed [PAM_W-1:0] sym_im;
+      sym_re = slice2_r.node.path[2*col];
+      sym_im = slice2_r.node.path[2*col+1];
+      terms2[col].rr_sr = PROD_W'(row2_r[col].re * sym_re);
+      terms2[col].ri_si = PROD_W'(row2_r[col].im * sym_im);
+      terms2[col].rr_si = PROD_W'(row2_r[col].re * sym_im);
+      terms2[col].ri_sr = PROD_W'(row2_r[col].im * sym_re);
     end
 
     // Adder tree of the partial residual
     partial_re2 = RES_W'(y_target2_r.re);
     partial_im2 = RES_W'(y_target2_r.im);
     for (int col = 0; col < MAX_LAYERS; col++) begin
-      partial_re2 = partial_re2 - RES_W'(terms2_r[col].rr_sr) + RES_W'(terms2_r[col].ri_si);
-      partial_im2 = partial_im2 - RES_W'(terms2_r[col].rr_si) - RES_W'(terms2_r[col].ri_sr);
+      partial_re2 = partial_re2 - RES_W'(terms2[col].rr_sr) + RES_W'(terms2[col].ri_si);
+      partial_im2 = partial_im2 - RES_W'(terms2[col].rr_si) - RES_W'(terms2[col].ri_sr);
     end
   end
 
-  slice_t                     slice3_r;
-  logic        [PAM_BITS-1:0] count3_r;
-  logic signed [   RES_W-1:0] partial_re3_r;
-  logic signed [   RES_W-1:0] partial_im3_r;
+  // Parts of the slice record are not needed after stage 2.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slice_t                                 slice3_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [   MAG_W-1:0]             mag3_r;
+  logic        [    MULT_N:1][MULT_W-1:0] mult3_r;
+  logic        [PAM_BITS-1:0]             count3_r;
+  logic signed [   RES_W-1:0]             partial_re3_r;
+  logic signed [   RES_W-1:0]             partial_im3_r;
 
   always_ff @(posedge i_clk) begin
     slice3_r      <= slice2_r;
+    mag3_r        <= mag2;
+    mult3_r       <= mult2;
     count3_r      <= count2;
     partial_re3_r <= partial_re2;
     partial_im3_r <= partial_im2;
   end
 
   // STAGE 3: CHILD SYMBOLS AND ERRORS
-  logic signed [LIST_E-1:0][   PAM_W:0] fold3;
-  logic signed [LIST_E-1:0][ PAM_W-1:0] sym3;
-  logic        [LIST_E-1:0][ ERR_W-1:0] err3;
-  logic signed [LIST_E-1:0][PROD_W-1:0] cross_re3;
-  logic signed [LIST_E-1:0][PROD_W-1:0] cross_im3;
+  logic signed [LIST_E-1:0][  PAM_W:0] fold3;
+  logic signed [LIST_E-1:0][PAM_W-1:0] sym3;
+  logic        [LIST_E-1:0][ERR_W-1:0] err3;
 
   always_comb begin
     logic signed [PAM_W:0] nearest;
@@ -220,30 +231,26 @@ module tbr_srch_expand
       logic [PAM_BITS-1:0] index;
       logic [  MULT_W-1:0] multiple;
       index    = PAM_BITS'(fold3[child][PAM_W] ? -fold3[child] : fold3[child]);
-      multiple = slice3_r.mult[index];
+      multiple = mult3_r[index];
       if (fold3[child][PAM_W]) begin
-        err3[child] = ERR_W'(slice3_r.mag) + ERR_W'(multiple);
+        err3[child] = ERR_W'(mag3_r) + ERR_W'(multiple);
       end else if (index <= count3_r) begin
-        err3[child] = ERR_W'(slice3_r.mag) - ERR_W'(multiple);
+        err3[child] = ERR_W'(mag3_r) - ERR_W'(multiple);
       end else begin
-        err3[child] = ERR_W'(multiple) - ERR_W'(slice3_r.mag);
+        err3[child] = ERR_W'(multiple) - ERR_W'(mag3_r);
       end
-      sym3[child]      = PAM_W'(slice3_r.neg ? -fold3[child] : fold3[child]);
-      cross_re3[child] = PROD_W'(slice3_r.r_cross.im * $signed(sym3[child]));
-      cross_im3[child] = PROD_W'(slice3_r.r_cross.re * $signed(sym3[child]));
+      sym3[child] = PAM_W'(slice3_r.neg ? -fold3[child] : fold3[child]);
     end
   end
 
-  // Parts of the slice record and the low product bits are not needed in stage 4.
+  // Parts of the slice record are not needed in stage 4.
   /* verilator lint_off UNUSEDSIGNAL */
-  slice_t                               slice4_r;
+  slice_t                              slice4_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [ RES_W-1:0]             partial_re4_r;
-  logic signed [ RES_W-1:0]             partial_im4_r;
-  logic signed [LIST_E-1:0][ PAM_W-1:0] sym4_r;
-  logic        [LIST_E-1:0][ ERR_W-1:0] err4_r;
-  logic signed [LIST_E-1:0][PROD_W-1:0] cross_re4_r;
-  logic signed [LIST_E-1:0][PROD_W-1:0] cross_im4_r;
+  logic signed [ RES_W-1:0]            partial_re4_r;
+  logic signed [ RES_W-1:0]            partial_im4_r;
+  logic signed [LIST_E-1:0][PAM_W-1:0] sym4_r;
+  logic        [LIST_E-1:0][ERR_W-1:0] err4_r;
 
   always_ff @(posedge i_clk) begin
     slice4_r      <= slice3_r;
@@ -251,8 +258,6 @@ module tbr_srch_expand
     partial_im4_r <= partial_im3_r;
     sym4_r        <= sym3;
     err4_r        <= err3;
-    cross_re4_r   <= cross_re3;
-    cross_im4_r   <= cross_im3;
   end
 
   // STAGE 4: INCREMENTS AND CHILDREN
@@ -262,13 +267,15 @@ module tbr_srch_expand
 
   always_comb begin
     for (int child = 0; child < LIST_E; child++) begin
-      logic                 over;
-      logic [  SQ_IN_W-1:0] low;
+      logic                        over;
+      logic        [  SQ_IN_W-1:0] low;
+      logic signed [   PROD_W-1:0] cross_re;
+      logic signed [   PROD_W-1:0] cross_im;
 
       // Only some fields of these records are read here.
       /* verilator lint_off UNUSEDSIGNAL */
-      logic [2*SQ_IN_W-1:0] spread;
-      logic [2*SQ_IN_W-1:0] square;
+      logic        [2*SQ_IN_W-1:0] spread;
+      logic        [2*SQ_IN_W-1:0] square;
       /* verilator lint_on UNUSEDSIGNAL */
       over = |err4_r[child][ERR_W-1:SQ_IN_W];
       low = err4_r[child][SQ_IN_W-1:0];
@@ -294,9 +301,13 @@ module tbr_srch_expand
       child4[child].exact = inc_exact4[child];
       child4[child].path[slice4_r.level] = sym4_r[child];
       child4[child].depth = slice4_r.node.depth + 1'b1;
+
+      // Cross term of the next layer, formed here beside the exact square
+      cross_re = PROD_W'(slice4_r.r_cross.im * $signed(sym4_r[child]));
+      cross_im = PROD_W'(slice4_r.r_cross.re * $signed(sym4_r[child]));
       if (slice4_r.part && !slice4_r.bottom) begin
-        child4[child].res_re = partial_re4_r + RES_W'($signed(cross_re4_r[child]));
-        child4[child].res_im = partial_im4_r - RES_W'($signed(cross_im4_r[child]));
+        child4[child].res_re = partial_re4_r + RES_W'($signed(cross_re));
+        child4[child].res_im = partial_im4_r - RES_W'($signed(cross_im));
       end
     end
   end

@@ -14,7 +14,7 @@ SRCH_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 --top-modu
 
 UNIT_TESTS += test-srch
 
-.PHONY: test-srch synth-engine
+.PHONY: test-srch synth-engine place-engine
 
 test-srch: $(SRCH_BUILD)/large/Vtbr_srch_tb $(SRCH_BUILD)/small/Vtbr_srch_tb
 	$(SRCH_BUILD)/large/Vtbr_srch_tb +seed=1
@@ -39,3 +39,9 @@ $(SRCH_BUILD)/small/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_BUIL
 synth-engine:
 	@mkdir -p $(SRCH_BUILD)/syn
 	syn/engine/run.sh $(SRCH_BUILD)/syn
+
+# Global placement, repair and slow-corner timing with parasitics estimated from placement
+place-engine: synth-engine
+	OUT=$(abspath $(SRCH_BUILD)/syn) openroad -no_init -exit syn/engine/engine_place.tcl \
+		> $(SRCH_BUILD)/syn/place.rpt
+	grep -e '^worst slack' -e '^tns' -e '^failing endpoints' $(SRCH_BUILD)/syn/place.rpt

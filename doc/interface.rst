@@ -333,7 +333,8 @@ Carrier c's output thus holds a prefix of the expected REs, in order, and
 then at most one abort beat. Its RE-level counters count exactly the REs that
 left. The other carrier is neither stalled nor altered, and its output is
 bit-identical to a run without the abort. ``ABORT`` bit c reads 1 until the
-input packet is closed and the output flush is finished, and then cause 6 of
+input parser has given up the carrier's packet (its remaining beats are then
+dropped as they arrive) and the output flush is finished, and then cause 6 of
 the carrier sets. Descriptors pushed after the abort write are kept and used
 normally. Writing ``ABORT`` while the abort of the same carrier is still in
 progress aborts again.

@@ -181,7 +181,7 @@ labels in ``dv/coverage/tbr_cover.sv``.
      - ``queue_full``
      - ``c_reject_queue_full``, ``c_queue_full``
    * - Abort of one carrier without touching the other
-     - ``abort``, ``drop_states``
+     - ``abort``, ``abort_in_flight``, ``abort_overlap``, ``drop_states``
      - ``c_abort``, ``c_abort_active``, ``c_abort_drop``,
        ``c_abort_both_in_flight``, ``c_abort_beat``, ``c_flush``,
        ``c_push_during_abort``, ``c_abort_again``
@@ -254,10 +254,10 @@ Corner cases
      - ``corner`` (list of one and two leaves), LLR bench ``NO_COUNTER``
      - ``c_layer_no_counter``
    * - One carrier aborted with threads in flight on both
-     - ``abort``
+     - ``abort_in_flight``
      - ``c_abort_both_in_flight``
    * - Header in an open symbol (missing TLAST)
-     - ``missing_tlast``, ``drop_states``
+     - ``missing_tlast``, ``drop_states``, ``header_closes``
      - ``c_header_closes``
    * - Short symbol closed out with erased REs
      - ``robust``
@@ -278,10 +278,10 @@ Corner cases
      - ``reject_middle``
      - ``c_skipped``
    * - Header with TLAST
-     - ``drop_states``
+     - ``header_tlast``
      - ``c_header_tlast``
    * - Header of a carrier the build lacks
-     - ``drop_states`` (small build)
+     - ``unbuilt_carrier`` (small build)
      - ``c_unbuilt``
    * - Queue full
      - ``queue_full``
@@ -478,34 +478,9 @@ counts five times in every test, although no test sends such a header. The
 cover points are disabled in reset, so they are the evidence for the cases
 of this plan.
 
-The target fails on these cover points, which no test reaches yet:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Cover point
-     - Test that would reach it
-   * - ``c_abort_both_in_flight``
-     - ``abort`` on the large build: by the time both carriers have sent two
-       beats, no search of carrier 0 is left in any engine, so the abort
-       only meets queued output. Aborting within a few hundred cycles of the
-       first header, on longer noise symbols, would reach it.
-   * - ``c_header_closes``
-     - A symbol cut short without TLAST, followed by a header (tbr_ing
-       lines 318 to 332). ``missing_tlast`` sends every RE of its symbol, so
-       the parser sees an overlong symbol instead.
-   * - ``c_header_tlast``
-     - A header beat that carries TLAST, which ends its symbol before the
-       first beat.
-   * - ``c_unbuilt``
-     - A header of carrier 1 sent to the small build, which counts it as a
-       block framing error.
-   * - ``c_push_during_abort``
-     - A push to a carrier while its abort is in progress, which must be
-       kept and used.
-   * - ``c_abort_again``
-     - A second ``ABORT`` write while the first is in progress.
+The six cover points that the first coverage run missed are reached by
+``abort_in_flight``, ``header_closes``, ``header_tlast``, ``unbuilt_carrier``
+and ``abort_overlap``. That run has not been repeated with these tests.
 
 The remaining missed lines are the abort of a symbol during its close-out
 and an abort between a header and its queue lookup in tbr_ing, a refund in

@@ -338,6 +338,13 @@ int tb_stim_junk(int carrier, int beats, int tlast) {
   return beats;
 }
 
+/* A lone header beat, with TLAST if asked */
+int tb_stim_header(int carrier, int symbol, int tlast) {
+  header_beat(carrier, symbol);
+  queue[queue_tail - 1].last = tlast != 0;
+  return 1;
+}
+
 /* CONTROL FROM THE TESTBENCH */
 void tb_stim_seed(long long seed) {
   rng_state = (uint64_t)seed * 0x2545F4914F6CDD1Dull + 1;

@@ -64,6 +64,11 @@ module tbr_tb;
     input int beats,
     input int tlast
   );
+  import "DPI-C" function int tb_stim_header(
+    input int carrier,
+    input int symbol,
+    input int tlast
+  );
   import "DPI-C" function int tb_stim_random(input int range);
   import "DPI-C" function int tb_timing_random(input int range);
   import "DPI-C" function void tb_timing_seed(input longint seed);

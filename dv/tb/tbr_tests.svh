@@ -662,6 +662,227 @@ task automatic test_hol_drain();
   drain();
 endtask
 
+// PACKET SIZES OF ONE CARRIER, NEWEST LAST
+function automatic void check_last_sizes(input int c, input int want[$]);
+  int have = packet_sizes[c].size();
+  if (have < want.size()) begin
+    error($sformatf("carrier %0d: %0d packets out, at least %0d expected", c, have, want.size()));
+    return;
+  end
+  foreach (want[k])
+  if (packet_sizes[c][have-want.size()+k] != want[k])
+    error($sformatf(
+          "carrier %0d packet %0d: %0d bytes, descriptor gives %0d",
+          c,
+          have - want.size() + k,
+          packet_sizes[c][have-want.size()+k],
+          want[k]
+          ));
+endfunction
+
+function automatic int packet_bytes_of(desc_s d);
+  return d.num_re * d.layers * d.qam;
+endfunction
+
+// R7: ABORT WHILE BOTH CARRIERS HAVE SEARCHES IN THE ENGINES
+// Pure noise at the full cap keeps the engines busy, and the abort comes with
+// the first output beat of carrier 1, while threads of both carriers search.
+// Short symbols alternate between the carriers, because the engines take REs
+// in input order and one long symbol would fill every thread with a single
+// carrier.
+task automatic test_abort_in_flight();
+  int value;
+  int victim = 0;
+  int other = CARRIERS - 1;
+  int pending[CARRIERS];
+  desc_s d;
+  if (CARRIERS < 2) begin
+    error("abort_in_flight needs the two-carrier build");
+    return;
+  end
+  tb_stim_option("noise_only", 1.0);
+  set_sink(90);
+  src_enable = 1'b0;
+  for (int s = 0; s < 6; s++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      d = make_desc(s, 32, MAX_LAYERS, 4, MAX_QAM_BITS, 4);
+      d.cap = 64;
+      push_ok(c, d);
+      send(c, d);
+    end
+  src_enable = 1'b1;
+
+  phase = "abort point";
+  while (hdr_seen[victim] == 0) tick();
+  while (out_beats[other] == 0) tick();
+
+  // Both carriers must still owe output, or the abort only meets queued beats
+  for (int c = 0; c < CARRIERS; c++) begin
+    pending[c] = 0;
+    foreach (expected[c][k]) if (!expected[c][k].marker) pending[c]++;
+    $display("abort at cycle %0d: carrier %0d has %0d REs in, %0d beats owed", cycle, c,
+             in_cycle[c].size(), pending[c]);
+    if (in_cycle[c].size() == 0 || pending[c] == 0)
+      error($sformatf("carrier %0d has nothing in flight at the abort", c));
+  end
+
+  apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
+  value = 1 << victim;
+  for (int k = 0; k < 4000 && value[victim]; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (value[victim]) error("ABORT still in progress after 4000 accesses");
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+  if (!value[8*victim+6]) error("abort-finished cause not set");
+
+  // The aborted carrier takes a new job normally
+  tb_stim_option("noise_only", 0.0);
+  d = make_desc(9, 16, 1, 2, 4, 4);
+  push_ok(victim, d);
+  send(victim, d);
+  drain();
+
+  if (cut_beats[victim] == 0) error("the abort discarded no expected beat");
+  if (abort_beats[victim] > 1)
+    error($sformatf("carrier %0d sent %0d abort beats", victim, abort_beats[victim]));
+  check_last_sizes(victim, '{packet_bytes_of(d)});
+  if (packet_sizes[other].size() != 6)
+    error($sformatf("carrier %0d: %0d packets for 6 descriptors", other, packet_sizes[other].size()
+          ));
+endtask
+
+// HEADER CLOSING A TRUNCATED SYMBOL
+// Carrier 0 stops three RE beats into a symbol without TLAST. The next header,
+// of closer's carrier, must close it with erased REs and one framing error.
+task automatic header_closes_case(input int symbol, input int closer);
+  int framing_start[2];
+  int framing_end[2];
+  desc_s a = make_desc(symbol, 24, 2, 2, 4, 4);
+  desc_s b = make_desc(symbol + 1, 16, 1, 2, 2, 2);
+  for (int c = 0; c < CARRIERS; c++)
+    apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, framing_start[c]);
+  push_ok(0, a);
+  push_ok(closer, b);
+  send(0, a, ERR_TRUNCATE, 3, 1);
+  send(closer, b);
+  drain();
+  for (int c = 0; c < CARRIERS; c++) begin
+    apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, framing_end[c]);
+    if (framing_end[c] - framing_start[c] != (c == 0 ? 1 : 0))
+      error($sformatf(
+            "carrier %0d CNT_FRAMING rose by %0d for a symbol closed by a header of carrier %0d",
+            c,
+            framing_end[c] - framing_start[c],
+            closer
+            ));
+  end
+  if (closer == 0) check_last_sizes(0, '{packet_bytes_of(a), packet_bytes_of(b)});
+  else begin
+    check_last_sizes(0, '{packet_bytes_of(a)});
+    check_last_sizes(closer, '{packet_bytes_of(b)});
+  end
+endtask
+
+task automatic test_header_closes();
+  header_closes_case(2, 0);
+  header_closes_case(6, CARRIERS - 1);
+endtask
+
+// HEADER BEAT WITH TLAST
+// A matched header with TLAST ends its symbol at once, so all of its REs are
+// erased. An unmatched one is a dropped packet of one beat.
+task automatic test_header_tlast();
+  int framing;
+  desc_s a = make_desc(2, 16, 2, 2, 4, 4);
+  desc_s b = make_desc(3, 16, 2, 2, 4, 4);
+  push_ok(0, a);
+  push_ok(0, b);
+  void'(tb_stim_header(0, a.symbol, 1));
+  send(0, b);
+  drain();
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", 0), -1, framing);
+  if (framing != 1) error($sformatf("CNT_FRAMING %0d after a matched header with TLAST", framing));
+  check_last_sizes(0, '{packet_bytes_of(a), packet_bytes_of(b)});
+
+  void'(tb_stim_header(0, 11, 1));
+  b.symbol = 4;
+  push_ok(0, b);
+  send(0, b);
+  drain();
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", 0), -1, framing);
+  if (framing != 2)
+    error($sformatf("CNT_FRAMING %0d after an unmatched header with TLAST", framing));
+  check_last_sizes(0, '{packet_bytes_of(a), packet_bytes_of(b), packet_bytes_of(b)});
+endtask
+
+// HEADER OF A CARRIER NOT BUILT
+// The carrier 1 header names a symbol queued on carrier 0, which it must not
+// take.
+task automatic test_unbuilt_carrier();
+  int value;
+  desc_s d = make_desc(6, 16, 1, 2, 4, 4);
+  if (CARRIERS > 1) begin
+    error("unbuilt_carrier needs the one-carrier build");
+    return;
+  end
+  push_ok(0, d);
+  send(1, d);
+  send(0, d);
+  drain();
+  apb_read_mask(tb_reg_addr("CNT_BLOCK", 0), -1, value);
+  if (value != 1) error($sformatf("CNT_BLOCK %0d after a carrier 1 packet, expected 1", value));
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", 0), -1, value);
+  if (value != 0) error($sformatf("carrier 0 CNT_FRAMING %0d after a carrier 1 packet", value));
+  check_last_sizes(0, '{packet_bytes_of(d)});
+  if (packet_sizes[0].size() != 1)
+    error($sformatf("%0d packets out for one descriptor", packet_sizes[0].size()));
+endtask
+
+// PUSH AND ABORT AGAIN WHILE AN ABORT IS IN PROGRESS
+// The sink stops with an output packet of carrier 0 open, so the abort beat
+// cannot leave and the abort stays in progress until the sink returns.
+task automatic test_abort_overlap();
+  int value;
+  desc_s d = make_desc(1, 64, 2, 2, 4, 4);
+  desc_s e = make_desc(2, 16, 1, 2, 4, 4);
+  desc_s f = make_desc(3, 16, 1, 2, 4, 4);
+  push_ok(0, d);
+  push_ok(0, e);
+  send(0, d);
+  phase = "first output beat";
+  while (out_beats[0] == 0) tick();
+  sink_hold = 1'b1;
+  wait_cycles(4);
+  if (!out_open[0]) error("output packet of carrier 0 not open at the abort");
+
+  apb_write(tb_reg_addr("ABORT", 0), 1);
+  apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (!value[0]) error("ABORT reads 0 while the abort beat is held by the sink");
+
+  // Abort again, then push
+  apb_write(tb_reg_addr("ABORT", 0), 1);
+  apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (!value[0]) error("ABORT reads 0 after a second abort, abort beat still held");
+  push_ok(0, f);
+  apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (!value[0]) error("abort finished before the push, so the push was not during the abort");
+  apb_read_mask(tb_reg_addr("QUEUE", 0), -1, value);
+  if (value != 1) error($sformatf("QUEUE %0d after a push during the abort, expected 1", value));
+
+  // The sink returns and the abort beat ends the abort
+  sink_hold = 1'b0;
+  value = 1;
+  for (int k = 0; k < 1000 && value[0]; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (value[0]) error("ABORT still in progress 1000 accesses after the sink returned");
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+  if (!value[6]) error("abort-finished cause not set");
+
+  send(0, f);
+  drain();
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", 0), -1, value);
+  if (value != 0) error($sformatf("CNT_FRAMING %0d after the aborts, expected 0", value));
+  if (abort_beats[0] != 1) error($sformatf("%0d abort beats, expected 1", abort_beats[0]));
+  check_last_sizes(0, '{packet_bytes_of(f)});
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -687,6 +908,11 @@ task automatic run_test(input string name);
     // of one leaf lets the clean REs finish early and fill the surplus.
     "easy_noise": perf_run(1, 1, 3000, MAX_QAM_BITS, SMALL ? 0.25 : 0.5, 1'b0, 1000, 1);
     "hol_drain": test_hol_drain();
+    "abort_in_flight": test_abort_in_flight();
+    "header_closes": test_header_closes();
+    "header_tlast": test_header_tlast();
+    "unbuilt_carrier": test_unbuilt_carrier();
+    "abort_overlap": test_abort_overlap();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -44,7 +44,7 @@ apply_op() {
 }
 
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\twaiver\n' > "$table"
-next=$(( $(wc -l < "$table") ))
+next=$(( $(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table") + 1 ))
 half=$(( count / 2 ))
 added_control=0
 added_data=0

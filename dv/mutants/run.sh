@@ -2,7 +2,8 @@
 # Applies mutants of mutants.tsv to copies of the project and runs their tests.
 # Usage: dv/mutants/run.sh [-j JOBS] [ID ...]    (every row when no ID is given)
 # A row's test is a unit test target (test-qr), top-level tests (top:NAME,NAME),
-# or the suite suite:top-small, whose first failing test catches the mutant.
+# the suite suite:top-small, whose first failing test catches the mutant, or
+# equiv for a mutant proved equivalent by dv/mutants/equiv.sh.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -34,6 +35,9 @@ if [ "${1:-}" = --one ]; then
   fi
   status=survived
   case $test in
+    equiv)
+      if BUILD=$out/equiv-build bash dv/mutants/equiv.sh "$id" > "$log" 2>&1; then status=equivalent; fi
+      ;;
     suite:top-small | top:*)
       if [ "${test#top:}" != "$test" ]; then names=${test#top:}; names=${names//,/ }; else names=$top_small_suite; fi
       for name in $names; do
@@ -77,6 +81,7 @@ awk -F'\t' 'NR > 1' dv/mutants/mutants.tsv |
 
 killed=$(awk -F'\t' '$2 == "killed"' "$out/results.tsv" | wc -l)
 other=$(awk -F'\t' '$2 == "build" || $2 == "gone"' "$out/results.tsv" | wc -l)
+equivalent=$(awk -F'\t' '$2 == "equivalent"' "$out/results.tsv" | wc -l)
 waived=0
 unwaived=0
 for id in $(awk -F'\t' '$2 == "survived" { print $1 }' "$out/results.tsv"); do
@@ -89,5 +94,5 @@ for id in $(awk -F'\t' '$2 == "survived" { print $1 }' "$out/results.tsv"); do
     unwaived=$((unwaived + 1))
   fi
 done
-echo "mutants: $killed killed, $unwaived survived, $waived waived, $other did not build or lost their line"
+echo "mutants: $killed killed, $equivalent proved equivalent, $unwaived survived, $waived waived, $other did not build or lost their line"
 [ "$unwaived" -eq 0 ] && [ "$waived" -le 2 ] && [ "$killed" -gt 0 ]

@@ -163,3 +163,37 @@ The proofs are partial, and we rely on simulation for the rest:
 - The concurrent assertions inside the RTL are not part of the proofs,
   because Yosys does not take them. They are checked in simulation only.
 - The SVA bench runs the small build only.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults on RTL
+lines drawn with ``shuf`` across the ten units by ``dv/mutants/draw.sh``,
+each fault taken from a fixed list of operators. ``dv/mutants/run.sh``
+applies each one to a copy of the project, never to the product, and runs the
+test named in its row. A mutant counts as killed when that test fails,
+through a check, an assertion or the testbench's cycle watchdog. A mutant
+that does not build leaves the table, and later draws only add rows. A row
+marked ``equiv`` is checked with ``dv/mutants/equiv.sh``, which runs Yosys's
+equivalence passes (``equiv_simple`` and ``equiv_induct``) on the original
+and the mutated unit. At most two survivors may be waived, each with its
+reason in the table.
+
+The first draw took 30 lines (15 in control logic). M21 did not build and
+was replaced by M31. Results of ``make mutants``:
+
+==========================  ==============================================
+Outcome                     Mutants
+==========================  ==============================================
+Killed                      M02 to M08, M10, M12, M13, M15, M16, M18, M19,
+                            M22, M23, M26, M27, M29, M30, M31
+Proved equivalent           M14, M17, M20
+Waived as equivalent        M01, M24 (reasons in the table)
+Surviving                   M09, M11, M25, M28
+==========================  ==============================================
+
+M13 survived the first run and is killed by a check added to every
+top-level test, which writes the staging registers back before the final
+counter comparison. The survivors need a test or a proof. M01, M11 and M28 change a reset value,
+and the Yosys passes cannot show equivalence for a register whose reset value
+differs even when no output can see it.

@@ -781,6 +781,7 @@ module tbr_tb;
   endfunction
 
   task automatic final_checks();
+    string staging_names[3] = '{"DESC0", "DESC1", "DESC2"};
     int value, status, enable, sat, rank, cap;
     drain();
     for (int c = 0; c < CARRIERS; c++)
@@ -794,6 +795,13 @@ module tbr_tb;
         );
     phase = "final checks";
     wait_cycles(200);
+
+    // Writing the staging registers back must leave every counter alone
+    for (int c = 0; c < CARRIERS; c++)
+      foreach (staging_names[k]) begin
+        apb_read_mask(tb_reg_addr(staging_names[k], c), 0, value);
+        apb_write(tb_reg_addr(staging_names[k], c), value);
+      end
 
     for (int c = 0; c < CARRIERS; c++) begin
       foreach (expected[c][k])

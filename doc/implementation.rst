@@ -90,8 +90,8 @@ corner. tbr_ing has the smallest margin, 26 ps on a combinational path from
 ``i_s_tdata`` to ``o_desc_pop``, which sees 20% of the period once the port
 budgets are taken and has no wire load yet.
 
-The units marked not finished were still running in turn when this note was
-written. In the small build the reorder buffer of tbr_egr maps onto three
+The runs of the units marked not finished were stopped before they ended,
+to free the machine for other runs. In the small build the reorder buffer of tbr_egr maps onto three
 fakeregfile_128x64 macros, as the netlists of ``make pnr UNIT=tbr_egr`` and
 ``make gate-check UNIT=tbr_egr`` show. The large-build check of the reorder
 and wait buffers is part of the unfinished runs.

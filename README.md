@@ -106,9 +106,9 @@ Targets are the specification's.
 | Mutants | every one killed or proved equivalent, at most 2 waived | 21 killed, 3 proved equivalent, 2 waived, 4 survive | `make mutants` |
 
 Per-unit synthesis of the large build (`make synth-unit`) passes for tbr_cmd
-(+244 ps), tbr_ing (+26 ps) and tbr_srch (+218 ps, an earlier revision of the
-engine) at the slow corner. The
-other units were not synthesized. `doc/implementation.rst` has the details.
+(+244 ps), tbr_ing (+26 ps) and tbr_srch (+218 ps, on an earlier revision of
+the engine) at the slow corner. The other units were not synthesized.
+`doc/implementation.rst` has the details.
 
 ## Known issues
 

@@ -47,10 +47,21 @@ mutants:
 	bash dv/mutants/run.sh -j $(JOBS)
 
 # Every stage runs even when an earlier one fails, so one run shows them all
+# The closing line counts the tests and, as failures, any other stage that failed
 ci:
-	@status=0; for stage in lint test elab; do \
-	  $(MAKE) --no-print-directory $$stage || { echo "make $$stage failed"; status=1; }; \
-	done; exit $$status
+	@mkdir -p $(BUILD); status=0; stages_failed=0; \
+	for stage in lint test elab formal; do \
+	  $(MAKE) --no-print-directory $$stage 2>&1 | tee $(BUILD)/ci-$$stage.log; \
+	  if [ $${PIPESTATUS[0]} -ne 0 ]; then \
+	    echo "make $$stage failed"; status=1; \
+	    [ $$stage = test ] || stages_failed=$$((stages_failed+1)); \
+	  fi; \
+	done; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci-test.log | tail -1); \
+	passed=$${summary%% passed*}; failed=$${summary#*, }; failed=$${failed%% failed}; \
+	[ -n "$$summary" ] || { passed=0; failed=1; status=1; }; \
+	echo "$$passed passed, $$((failed+stages_failed)) failed"; \
+	exit $$status
 
 # LINT
 

@@ -117,7 +117,7 @@ the engine) at the slow corner. The other units were not synthesized.
 - The placed engine misses 368.64 MHz by 0.11 ns (second attempt, best figure), on the first list-merge levels and the leaf merge in stage 1.
 - Whole-design synthesis (`make synth`) does not finish here, because each of the 16 engine instances is synthesized separately (about 190,000 cells each). Per-unit synthesis ran for tbr_cmd, tbr_ing and tbr_srch only.
 - `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.
-- `make ci` takes about 18 minutes on 2 cores of a shared machine against the 10-minute aim. Coverage and mutants are not in the per-landing CI, because together they would add over an hour on 2 cores.
+- `make ci` takes about 16 minutes on 2 cores of a shared machine against the 10-minute aim. Coverage and mutants are not in the per-landing CI, because together they would add over an hour on 2 cores.
 - Four mutants survive and need a test or a proof: M09 (tbr_ing close-out flag), M11 (tbr_qr_step bank reset value), M25 (tbr_qr_scale generator enable) and M28 (tbr_cmd push counter reset value), so `make mutants` fails.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together.
 - tbr_irc registers its whole working context in each of its 92 factor stages, which makes `make elab` slow, and its latency is about 100 cycles against a 96-cycle budget. Interferers 20 dB or more above the noise are only partly whitened, because the normalized covariance keeps 14 fraction bits.

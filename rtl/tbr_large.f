@@ -1,4 +1,5 @@
 rtl/tbr_pkg.sv
+rtl/tbr_srch_pkg.sv
 rtl/tbr_irc_pkg.sv
 rtl/tbr_qr_pkg.sv
 rtl/tbr_fifo.sv

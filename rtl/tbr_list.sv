@@ -1,14 +1,7 @@
 // Candidate lists A, B and E and the leaf list of the four threads, with their merges.
 module tbr_list
-  import tbr_pkg::*;
-#(
-    localparam int PATH_W = MAX_LEVELS * PAM_W,
-    localparam int DEPTH_W = $clog2(MAX_LEVELS + 1),
-    localparam int RES_W = 24,  // residual, exact in units of 2^-6
-    localparam int KEY_W = 1 + METRIC_W + TIE_W,  // absent, approximate metric, tie key
-    localparam int CAND_W = KEY_W + METRIC_W + PATH_W + DEPTH_W + 2 * RES_W,
-    localparam int NODE_W = KEY_W + METRIC_W + PATH_W
-) (
+  import tbr_pkg::*, tbr_srch_pkg::*;
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -34,29 +27,6 @@ module tbr_list
     input logic [LIST_E-1:0][CAND_W-1:0] i_s4_child,  // exact field holds the increment
     input logic i_s4_drop
 );
-
-  // RECORDS
-  // tbr_srch, tbr_srch_expand and tbr_list repeat these and pass them as flat vectors.
-  // A candidate sorts on its top KEY_W bits, smaller first, and an absent one last.
-  typedef struct packed {
-    logic                             absent;
-    logic [METRIC_W-1:0]              approx;
-    logic [TIE_W-1:0]                 tie;
-    logic [METRIC_W-1:0]              exact;
-    logic [MAX_LEVELS-1:0][PAM_W-1:0] path;
-    logic [DEPTH_W-1:0]               depth;
-    logic signed [RES_W-1:0]          res_re;
-    logic signed [RES_W-1:0]          res_im;
-  } cand_t;
-
-  // A leaf in the leaf list, with the same key
-  typedef struct packed {
-    logic                             absent;
-    logic [METRIC_W-1:0]              approx;
-    logic [TIE_W-1:0]                 tie;
-    logic [METRIC_W-1:0]              exact;
-    logic [MAX_LEVELS-1:0][PAM_W-1:0] path;
-  } node_t;
 
   localparam int NET = (LIST_AB + 2 <= 8) ? 8 : 16;
   localparam int NET_LEVELS = $clog2(NET);

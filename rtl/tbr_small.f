@@ -1,5 +1,6 @@
 +define+TBR_BUILD_SMALL
 rtl/tbr_pkg.sv
+rtl/tbr_srch_pkg.sv
 rtl/tbr_irc_pkg.sv
 rtl/tbr_qr_pkg.sv
 rtl/tbr_fifo.sv

@@ -2,7 +2,7 @@ VERILATOR ?= verilator
 BUILD ?= build
 
 SRCH_BUILD := $(BUILD)/srch
-SRCH_RTL := rtl/tbr_pkg.sv rtl/tbr_list_level.sv rtl/tbr_list.sv rtl/tbr_srch_expand.sv rtl/tbr_srch.sv
+SRCH_RTL := rtl/tbr_pkg.sv rtl/tbr_srch_pkg.sv rtl/tbr_list_level.sv rtl/tbr_list.sv rtl/tbr_srch_expand.sv rtl/tbr_srch.sv
 # The model's C sources, less any self-test with its own main
 SRCH_MODEL := $(shell grep -L '^int main' $(filter-out %_test.c,$(wildcard dv/model/*.c)) 2>/dev/null)
 SRCH_MODEL_HDR := $(wildcard dv/model/*.h)

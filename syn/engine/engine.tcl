@@ -4,7 +4,7 @@ set seq_lib $out/lib/SEQ_RVT_SS_nldm_220123.lib
 set comb_libs [glob $out/lib/{AO,OA,SIMPLE,INVBUF}*.lib]
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
 
-read_slang -D SYNTHESIS --top tbr_srch rtl/tbr_pkg.sv rtl/tbr_list_level.sv rtl/tbr_list.sv \
+read_slang -D SYNTHESIS --top tbr_srch rtl/tbr_pkg.sv rtl/tbr_srch_pkg.sv rtl/tbr_list_level.sv rtl/tbr_list.sv \
   rtl/tbr_srch_expand.sv rtl/tbr_srch.sv
 hierarchy -top tbr_srch
 synth -top tbr_srch -flatten -noabc

@@ -387,6 +387,12 @@ module tbr_srch
   end
 
   assign retire   = want_retire && grant && !stale4;
+
+  // Read by the testbench only, which counts the passes lost to a full result buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic result_wait;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign result_wait = want_retire && !grant && !stale4;
   assign s4_drop  = stale4;
   assign s4_write = expand4 && !stale4;
 

@@ -26,10 +26,11 @@ void tbr_chain_re(tbr_chain *c, const tbr_chain_input *in, tbr_result *res, tbr_
   memcpy(grp.h_re, in->h_re, sizeof(grp.h_re));
   memcpy(grp.h_im, in->h_im, sizeof(grp.h_im));
   grp.sigma2 = in->sigma2;
+  if (d->irc) grp.cov = in->cov;
 
   tbr_grp white_grp;
   tbr_qr_rec qr;
-  tbr_irc_group(&c->build, &grp, &white_grp, &c->irc);
+  c->pivot_flag = tbr_irc_group(&c->build, &grp, &white_grp, &c->irc);
   tbr_qr_group(&c->build, &white_grp, &qr);
 
   /* RE */
@@ -80,6 +81,7 @@ void tbr_chain_re(tbr_chain *c, const tbr_chain_input *in, tbr_result *res, tbr_
   memcpy(job.r_off_im, lat.r_off_im, sizeof(job.r_off_im));
 
   /* SEARCH AND LLRS */
+  c->job = job;
   tbr_search_re(&c->build, &job, res);
   tbr_pool_refund(&c->pool, slot, res->used);
   if (job.tag.last) tbr_pool_job_end(&c->pool);

@@ -520,3 +520,55 @@ uint32_t ref_ml16_exhaustive(const double complex h[REF_MAX_RX][REF_MAX_LAYERS],
   if (best_metric) *best_metric = best;
   return best_u;
 }
+
+/* FLOATING-POINT WHITENING */
+int ref_whiten(const double complex c[REF_MAX_RX][REF_MAX_RX], int rx, int layers,
+               double complex h[REF_MAX_RX][REF_MAX_LAYERS], double complex *y) {
+  double complex l[REF_MAX_RX][REF_MAX_RX];
+  memset(l, 0, sizeof(l));
+  for (int j = 0; j < rx; j++) {
+    double pivot = creal(c[j][j]);
+    for (int k = 0; k < j; k++) pivot -= creal(l[j][k] * conj(l[j][k]));
+    if (pivot <= 0.0) return -1;
+    l[j][j] = sqrt(pivot);
+    for (int i = j + 1; i < rx; i++) {
+      double complex sum = c[i][j];
+      for (int k = 0; k < j; k++) sum -= l[i][k] * conj(l[j][k]);
+      l[i][j] = sum / l[j][j];
+    }
+  }
+
+  /* forward substitution, L x' = x, for y and each column of H */
+  for (int i = 0; i < rx; i++) {
+    for (int k = 0; k < i; k++) {
+      y[i] -= l[i][k] * y[k];
+      for (int col = 0; col < layers; col++) h[i][col] -= l[i][k] * h[k][col];
+    }
+    y[i] /= l[i][i];
+    for (int col = 0; col < layers; col++) h[i][col] /= l[i][i];
+  }
+  return 0;
+}
+
+/* EXHAUSTIVE ML by H directly, 1 or 2 layers of 16-QAM */
+uint32_t ref_ml16_small(const double complex h[REF_MAX_RX][REF_MAX_LAYERS], int rx, int layers,
+                        const double complex *y) {
+  double complex point[16];
+  ml16_points(point);
+
+  double best = INFINITY;
+  uint32_t best_u = 0;
+  for (uint32_t u = 0; u < (1u << (4 * layers)); u++) {
+    double sum = 0.0;
+    for (int r = 0; r < rx; r++) {
+      double complex e = y[r];
+      for (int k = 0; k < layers; k++) e -= h[r][k] * point[(u >> (4 * k)) & 15];
+      sum += creal(e) * creal(e) + cimag(e) * cimag(e);
+    }
+    if (sum < best) {
+      best = sum;
+      best_u = u;
+    }
+  }
+  return best_u;
+}

@@ -46,4 +46,13 @@ void ref_maxlog_bestfirst(const double complex h[REF_MAX_RX][REF_MAX_LAYERS], in
 long ref_maxlog_sphere(const double complex h[REF_MAX_RX][REF_MAX_LAYERS], int rx, int layers,
                        int qam, const double complex *y, double n0, double *llr, int *hard_bits);
 
+/* FLOATING-POINT WHITENING of H and y by the Cholesky factor of c, -1 if c is not
+ * positive definite */
+int ref_whiten(const double complex c[REF_MAX_RX][REF_MAX_RX], int rx, int layers,
+               double complex h[REF_MAX_RX][REF_MAX_LAYERS], double complex *y);
+
+/* EXHAUSTIVE ML by H directly, 1 or 2 layers of 16-QAM */
+uint32_t ref_ml16_small(const double complex h[REF_MAX_RX][REF_MAX_LAYERS], int rx, int layers,
+                        const double complex *y);
+
 #endif

@@ -102,7 +102,14 @@ static int leaf_holds(const tbr_result *res, const int *path) {
   return 0;
 }
 
-/* EXACT METRICS ON THE MODEL'S OWN LATTICE, in units of 2^-12 */
+/* EXACT METRICS ON THE MODEL'S OWN LATTICE
+ *
+ * The lattice comes from the augmented QR, so its metric carries the MMSE term
+ * c_M^2 |s|^2. It is taken off with tbr_llr's constant for 16-QAM (6554, that
+ * is 2^16 c_M^2), in units of 2^-16. Every layer adds 18 x 6554, the largest
+ * term, to keep the partial metrics non-decreasing for the pruning. */
+#define MMSE_K16 6554
+
 static void residual(const tbr_search_job *job, int k, const int *path, int64_t *b_re,
                      int64_t *b_im) {
   *b_re = job->y_hat_re[k];
@@ -113,26 +120,26 @@ static void residual(const tbr_search_job *job, int k, const int *path, int64_t 
   }
 }
 
+static int64_t layer_term(const tbr_search_job *job, int k, const int *path) {
+  int64_t b_re, b_im, r = job->r_diag[k] > 1 ? job->r_diag[k] : 1;
+  residual(job, k, path, &b_re, &b_im);
+  int64_t e_re = b_re - r * path[2 * k], e_im = b_im - r * path[2 * k + 1];
+  int64_t norm = path[2 * k] * path[2 * k] + path[2 * k + 1] * path[2 * k + 1];
+  return 16 * (e_re * e_re + e_im * e_im) + MMSE_K16 * (18 - norm);
+}
+
 static int64_t lattice_metric(const tbr_search_job *job, const int *path) {
   int64_t sum = 0;
-  for (int k = 0; k < job->tag.layers; k++) {
-    int64_t b_re, b_im, r = job->r_diag[k] > 1 ? job->r_diag[k] : 1;
-    residual(job, k, path, &b_re, &b_im);
-    int64_t e_re = b_re - r * path[2 * k], e_im = b_im - r * path[2 * k + 1];
-    sum += e_re * e_re + e_im * e_im;
-  }
+  for (int k = 0; k < job->tag.layers; k++) sum += layer_term(job, k, path);
   return sum;
 }
 
 static void lattice_descend(const tbr_search_job *job, int k, int64_t ped, int *path,
                             int64_t *best) {
-  int64_t b_re, b_im, r = job->r_diag[k] > 1 ? job->r_diag[k] : 1;
-  residual(job, k, path, &b_re, &b_im);
   for (int v = 0; v < 16; v++) {
     path[2 * k] = 2 * (v & 3) - 3;
     path[2 * k + 1] = 2 * (v >> 2) - 3;
-    int64_t e_re = b_re - r * path[2 * k], e_im = b_im - r * path[2 * k + 1];
-    int64_t next = ped + e_re * e_re + e_im * e_im;
+    int64_t next = ped + layer_term(job, k, path);
     if (next >= *best) continue;
     if (k == 0)
       *best = next;

@@ -483,6 +483,86 @@ static void test_rank(void)
         out.rank[1]);
 }
 
+/* Rank rule against its floating-point meaning: a diagonal below 1.5 sigma, or
+ * two diagonals whose fourth power is below 2^(1/4) sigma^2 times their column
+ * energy. Positions within a factor of 4 of either threshold are not judged,
+ * because the rule compares log estimates of rounded R. */
+static void test_rank_rule(void)
+{
+  tbr_build b;
+  tbr_build_init(&b, 0);
+  int judged = 0, wrong = 0, rank2_flagged = 0, iid_flagged = 0;
+  const int trials = 400;
+
+  for (int trial = 0; trial < 2 * trials; trial++) {
+    int rank2 = trial < trials;
+    tbr_grp g;
+    tbr_qr_rec out;
+    memset(&g, 0, sizeof(g));
+    g.job.desc.layers = 4;
+    g.job.desc.rx = 4;
+    g.job.desc.qam = 4;
+    double amplitude = 1500.0;
+    double complex h[4][4], w[2][2];
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j < 2; j++)
+        w[i][j] = gauss() + I * gauss();
+    for (int r = 0; r < 4; r++) {
+      for (int l = 0; l < 4; l++)
+        h[r][l] = (gauss() + I * gauss()) * amplitude;
+      if (rank2)
+        for (int l = 2; l < 4; l++)
+          h[r][l] = w[l - 2][0] * h[r][0] + w[l - 2][1] * h[r][1];
+      for (int l = 0; l < 4; l++) {
+        g.h_re[r][l] = (int32_t)fmax(-32768, fmin(32767, round(creal(h[r][l]))));
+        g.h_im[r][l] = (int32_t)fmax(-32768, fmin(32767, round(cimag(h[r][l]))));
+      }
+    }
+    g.sigma2 = (uint32_t)(2.0 * amplitude * amplitude * 0.01);
+    tbr_qr_group(&b, &g, &out);
+
+    int flags = 0;
+    for (int k = 0; k < 4; k++)
+      flags += out.rank[k];
+    if (rank2)
+      rank2_flagged += flags >= 2;
+    else
+      iid_flagged += flags > 0;
+
+    double sigma = sqrt((double)g.sigma2), c_m = 1.0 / sqrt(10.0);
+    double complex r[4][4], q[8][4];
+    float_qr(&g, out.perm, sigma, c_m, 4, 4, r, q);
+    int strict[4], strict_clear[4], loose[4], loose_clear[4], loose_count = 0, loose_possible = 0;
+    for (int k = 0; k < 4; k++) {
+      double diag = creal(r[k][k]), energy = diag * diag;
+      for (int i = 0; i < k; i++)
+        energy += creal(r[i][k] * conj(r[i][k]));
+      double ratio = pow(diag, 4) / (pow(2.0, 0.25) * c_m * c_m * energy);
+      strict[k] = diag < 1.5 * c_m / 1.1;
+      strict_clear[k] = diag > 1.5 * c_m * 1.1;
+      loose[k] = ratio < 0.25;
+      loose_clear[k] = ratio > 4.0;
+      loose_count += loose[k];
+      loose_possible += !loose_clear[k];
+    }
+    for (int k = 0; k < 4; k++) {
+      if (strict[k] || (loose[k] && loose_count >= 2)) {
+        judged++;
+        wrong += !out.rank[k];
+      } else if (strict_clear[k] && (loose_clear[k] || loose_possible < 2)) {
+        judged++;
+        wrong += out.rank[k];
+      }
+    }
+  }
+  printf("rank rule: %d of %d rank-2 groups flag two layers or more, %d of %d i.i.d. groups "
+         "flag any, %d of %d clear-cut positions wrong\n",
+         rank2_flagged, trials, iid_flagged, trials, wrong, judged);
+  check(judged >= 2 * trials, "enough clear-cut rank positions");
+  check(wrong == 0, "rank flags agree with the rule's meaning where it is clear-cut");
+  check(iid_flagged <= trials / 50, "i.i.d. groups at 20 dB seldom flagged");
+}
+
 /* Whitening: W C W^H must be the level times the identity. */
 static void test_irc(void)
 {
@@ -1153,6 +1233,7 @@ int main(void)
   test_abort();
   test_saturation();
   test_events();
+  test_rank_rule();
 
   printf("%d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;

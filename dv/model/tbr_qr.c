@@ -33,13 +33,16 @@ static int64_t s28(int64_t v)
 
 /* PER-QAM CONSTANTS */
 typedef struct {
-  int64_t cm, mc, rth;
+  int64_t cm, mc, rth, lth;
 } qam_row;
 
 static qam_row qam_constants(int qam)
 {
-  static const qam_row rows[5] = {
-    {46341, 2896, 91}, {20724, 1295, 40}, {10112, 632, 20}, {5026, 314, 10}, {2510, 157, 5}};
+  static const qam_row rows[5] = {{46341, 2896, 68, 98},
+                                  {20724, 1295, 30, 79},
+                                  {10112, 632, 15, 63},
+                                  {5026, 314, 7, 47},
+                                  {2510, 157, 4, 31}};
   switch (qam) {
   case 2: return rows[0];
   case 4: return rows[1];
@@ -132,6 +135,34 @@ static uint64_t column_key(const matrix *a, int c, int extra)
     key += (uint64_t)(q_re * q_re + q_im * q_im);
   }
   return key << (2 * (10 - extra));
+}
+
+/* Eight times the bit length plus the three bits below the leading one */
+static int64_t log_estimate(uint64_t v)
+{
+  if (v == 0)
+    return 0;
+  int b = bit_length(v);
+  return 8 * b + (int64_t)(((v << 3) >> (b - 1)) & 7);
+}
+
+/* RANK FLAGS from the output R: a strict test against the noise, and a loose
+ * test against the column's energy that counts only when two layers pass it */
+static void rank_flags(tbr_qr_rec *out, int layers, const qam_row *q)
+{
+  int loose[TBR_MAX_LAYERS_ANY] = {0};
+  int count = 0;
+  for (int k = 0; k < layers; k++) {
+    uint64_t a = (uint64_t)((int64_t)out->r_diag[k] * out->r_diag[k]);
+    uint64_t n = a;
+    for (int i = 0; i < k; i++)
+      n += (uint64_t)((int64_t)out->r_off_re[i][k] * out->r_off_re[i][k] +
+                      (int64_t)out->r_off_im[i][k] * out->r_off_im[i][k]);
+    loose[k] = 2 * log_estimate(a) < log_estimate(n) + q->lth;
+    count += loose[k];
+  }
+  for (int k = 0; k < layers; k++)
+    out->rank[k] = out->r_diag[k] < q->rth || (loose[k] && count >= 2);
 }
 
 static int64_t fix(int64_t v, int k)
@@ -241,8 +272,8 @@ void tbr_qr_group(const tbr_build *b, const tbr_grp *in, tbr_qr_rec *out)
       out->g_re[k][r] = (int32_t)fix(sv_re[ML + r][k], k);
       out->g_im[k][r] = (int32_t)fix(sv_im[ML + r][k], k);
     }
-    out->rank[k] = out->r_diag[k] < q.rth;
   }
+  rank_flags(out, L, &q);
 
   /* group shift in four mantissa LSBs */
   out->g_re[0][0] = (out->g_re[0][0] & ~1) | (e & 1);

@@ -11,18 +11,18 @@ extern "C" {
 
 /* WHITENING STATE of the current group, kept for its REs */
 typedef struct {
-  int active;                 /* irc=1 */
+  int active;                 /* irc=1 and not degenerate */
   int rx;
-  int32_t w_re[TBR_MAX_RX][TBR_MAX_RX];    /* W = L^-1, Q.10, lower triangle */
+  int32_t w_re[TBR_MAX_RX][TBR_MAX_RX];    /* W, Q.15, lower triangle */
   int32_t w_im[TBR_MAX_RX][TBR_MAX_RX];
 } tbr_irc_state;
 
 /* tbr_ing numerics */
 int32_t tbr_ing_scale(int32_t sample, int exponent, int *sat);
 
-/* tbr_irc: returns 1 when a pivot was loaded with the floor */
-int32_t tbr_irc_recip(int32_t x);
-int32_t tbr_irc_rsqrt(int32_t p);
+/* tbr_irc: returns 1 when a pivot was loaded with the floor or the group is
+ * degenerate. RSQRT takes x in [2^14, 2^16). */
+int32_t tbr_irc_rsqrt(int32_t x);
 int tbr_irc_group(const tbr_build *b, const tbr_grp *in, tbr_grp *out, tbr_irc_state *st);
 void tbr_irc_re(const tbr_irc_state *st, const tbr_re *in, tbr_re *out);
 

@@ -563,103 +563,184 @@ static void test_rank_rule(void)
   check(iid_flagged <= trials / 50, "i.i.d. groups at 20 dB seldom flagged");
 }
 
-/* Whitening: W C W^H must be the level times the identity. */
+/* WHITENING against floating point */
+static void random_covariance(int R, double complex c[4][4])
+{
+  double noise = exp(log(2.0) * (3.0 + 24.0 * (rng() % 1000) / 1000.0));
+  int interferers = rng_range(0, 2);
+  for (int i = 0; i < R; i++)
+    for (int j = 0; j < R; j++)
+      c[i][j] = i == j ? noise * (0.5 + (rng() % 1000) / 1000.0) : 0.0;
+  for (int n = 0; n < interferers; n++) {
+    double power = noise * pow(10.0, 4.0 * (rng() % 1000) / 1000.0);
+    double complex gain[4];
+    for (int i = 0; i < R; i++)
+      gain[i] = (gauss() + I * gauss()) * sqrt(power / 2.0);
+    for (int i = 0; i < R; i++)
+      for (int j = 0; j < R; j++)
+        c[i][j] += gain[i] * conj(gain[j]);
+  }
+}
+
+static int covariance_input(int R, double complex c[4][4], tbr_grp *g)
+{
+  double largest = 0.0;
+  for (int i = 0; i < R; i++)
+    largest = fmax(largest, creal(c[i][i]));
+  if (largest >= 4294967295.0)
+    return 0;
+  int n = 0;
+  for (int i = 0; i < 4; i++)
+    for (int j = i; j < 4; j++) {
+      if (i >= R || j >= R) {
+        n += j > i;
+        continue;
+      }
+      if (i == j) {
+        g->cov.diag[i] = (uint32_t)llround(creal(c[i][i]));
+        c[i][i] = g->cov.diag[i];
+      } else {
+        g->cov.off_re[n] = (int32_t)llround(creal(c[i][j]));
+        g->cov.off_im[n] = (int32_t)llround(cimag(c[i][j]));
+        c[i][j] = g->cov.off_re[n] + I * g->cov.off_im[n];
+        c[j][i] = conj(c[i][j]);
+        n++;
+      }
+    }
+  return 1;
+}
+
+/* Cholesky factor of c, returns the smallest squared diagonal */
+static double float_cholesky(int R, double complex c[4][4], double complex l[4][4])
+{
+  double smallest = INFINITY;
+  memset(l, 0, sizeof(double complex) * 16);
+  for (int j = 0; j < R; j++) {
+    double pivot = creal(c[j][j]);
+    for (int k = 0; k < j; k++)
+      pivot -= creal(l[j][k] * conj(l[j][k]));
+    smallest = fmin(smallest, pivot);
+    l[j][j] = sqrt(fmax(pivot, 1e-300));
+    for (int i = j + 1; i < R; i++) {
+      double complex v = c[i][j];
+      for (int k = 0; k < j; k++)
+        v -= l[i][k] * conj(l[j][k]);
+      l[i][j] = v / l[j][j];
+    }
+  }
+  return smallest;
+}
+
+/* 2^q L^-1 x by forward substitution */
+static void float_whiten(int R, double complex l[4][4], int q, const double complex *x,
+                         double complex *out)
+{
+  for (int i = 0; i < R; i++) {
+    double complex v = x[i];
+    for (int k = 0; k < i; k++)
+      v -= l[i][k] * out[k];
+    out[i] = v / l[i][i];
+  }
+  for (int i = 0; i < R; i++)
+    out[i] *= pow(2.0, q);
+}
+
 static void test_irc(void)
 {
   tbr_build b;
   tbr_build_init(&b, 0);
-  double worst = 0;
-  int pivots = 0, whitened = 0;
+  int compared = 0, floored = 0, over_bound = 0, scale_wrong = 0, values = 0;
+  double worst = 0.0;
 
-  for (int trial = 0; trial < 300; trial++) {
+  for (int trial = 0; trial < 600; trial++) {
     int R = rng_range(2, 4);
-    double complex a[4][4], c[4][4];
-    double level = exp(log(10.0) * (2.0 + 6.0 * (rng() % 1000) / 1000.0));
-    /* no strong interferer: a diagonally dominant factor */
-    for (int i = 0; i < R; i++)
-      for (int j = 0; j < R; j++)
-        a[i][j] = i == j ? 1.0 + 0.3 * gauss() : (gauss() + I * gauss()) * 0.15;
-    double trace = 0;
-    for (int i = 0; i < R; i++)
-      for (int j = 0; j < R; j++) {
-        c[i][j] = 0;
-        for (int k = 0; k < R; k++)
-          c[i][j] += a[i][k] * conj(a[j][k]);
-      }
-    for (int i = 0; i < R; i++)
-      trace += creal(c[i][i]);
-    double scale = level * R / trace;
-
+    double complex c[4][4];
     tbr_grp g, out;
     tbr_irc_state st;
     memset(&g, 0, sizeof(g));
+    random_covariance(R, c);
+    if (!covariance_input(R, c, &g))
+      continue;
     g.job.desc.rx = R;
     g.job.desc.irc = 1;
-    g.job.desc.layers = 1;
-    int n = 0;
-    for (int i = 0; i < R; i++) {
-      g.cov.diag[i] = (uint32_t)llround(creal(c[i][i]) * scale);
-      for (int j = i + 1; j < 4; j++, n++)
-        if (j < R) {
-          g.cov.off_re[n] = (int32_t)llround(creal(c[i][j]) * scale);
-          g.cov.off_im[n] = (int32_t)llround(cimag(c[i][j]) * scale);
-        }
-    }
-    for (int i = R; i < 4; i++)
-      for (int j = i + 1; j < 4; j++)
-        n++;
-    pivots += tbr_irc_group(&b, &g, &out, &st);
-
-    /* the covariance as the unit saw it, in integers */
-    static const int row_of[6] = {0, 0, 0, 1, 1, 2}, col_of[6] = {1, 2, 3, 2, 3, 3};
-    double complex ci[4][4];
-    memset(ci, 0, sizeof(ci));
-    for (int i = 0; i < R; i++)
-      ci[i][i] = g.cov.diag[i];
-    for (int k = 0; k < 6; k++)
-      if (col_of[k] < R) {
-        ci[row_of[k]][col_of[k]] = g.cov.off_re[k] + I * g.cov.off_im[k];
-        ci[col_of[k]][row_of[k]] = g.cov.off_re[k] - I * g.cov.off_im[k];
+    g.job.desc.layers = 4;
+    double amplitude = 30.0 + rng() % 8000;
+    for (int r = 0; r < 4; r++)
+      for (int l = 0; l < 4; l++) {
+        g.h_re[r][l] = (int32_t)fmax(-32768, fmin(32767, round(gauss() * amplitude)));
+        g.h_im[r][l] = (int32_t)fmax(-32768, fmin(32767, round(gauss() * amplitude)));
       }
-
-    /* a pivot 13 dB under the level is an interferer, where precision is lost by design */
-    double complex lf[4][4];
-    double mean = 0, smallest = 1e9;
-    for (int i = 0; i < R; i++)
-      mean += creal(ci[i][i]) / R;
-    for (int j = 0; j < R; j++) {
-      double pivot = creal(ci[j][j]) / mean;
-      for (int k = 0; k < j; k++)
-        pivot -= creal(lf[j][k] * conj(lf[j][k]));
-      smallest = fmin(smallest, pivot);
-      lf[j][j] = sqrt(fmax(pivot, 1e-12));
-      for (int i = j + 1; i < R; i++) {
-        double complex v = ci[i][j] / mean;
-        for (int k = 0; k < j; k++)
-          v -= lf[i][k] * conj(lf[j][k]);
-        lf[i][j] = v / lf[j][j];
-      }
+    tbr_re re, white;
+    memset(&re, 0, sizeof(re));
+    re.job = g.job;
+    for (int r = 0; r < 4; r++) {
+      re.y_re[r] = (int32_t)fmax(-32768, fmin(32767, round(gauss() * amplitude)));
+      re.y_im[r] = (int32_t)fmax(-32768, fmin(32767, round(gauss() * amplitude)));
     }
-    if (smallest < 0.05)
+    if (tbr_irc_group(&b, &g, &out, &st)) {
+      floored++;
       continue;
-    whitened++;
+    }
+    tbr_irc_re(&st, &re, &white);
 
-    double lam = out.sigma2;
+    int q = 0;
+    while (q < 16 && ((uint64_t)1 << (2 * q)) < out.sigma2)
+      q++;
+    if (out.sigma2 == 0 || q >= 16 || ((uint64_t)1 << (2 * q)) != out.sigma2)
+      continue;
+    compared++;
+
+    double complex l[4][4];
+    double delta = float_cholesky(R, c, l);
+    double largest = 0.0;
     for (int i = 0; i < R; i++)
-      for (int j = 0; j < R; j++) {
-        double complex sum = 0;
-        for (int k = 0; k < R; k++)
-          for (int l = 0; l < R; l++) {
-            double complex cc = ci[k][l];
-            sum += (st.w_re[i][k] + I * st.w_im[i][k]) * cc * (st.w_re[j][l] - I * st.w_im[j][l]);
-          }
-        sum /= 1024.0 * 1024.0 * lam;
-        worst = fmax(worst, cabs(sum - (i == j ? 1.0 : 0.0)));
+      largest = fmax(largest, creal(c[i][i]));
+    double gain = fmax(1.0, largest / 131072.0 / delta);
+
+    /* largest part of 2^(15+q) L^-1 */
+    double top = 0.0;
+    for (int col = 0; col < R; col++) {
+      double complex unit[4] = {0, 0, 0, 0}, w[4];
+      unit[col] = 1.0;
+      float_whiten(R, l, q + 15, unit, w);
+      for (int i = 0; i < R; i++)
+        top = fmax(top, fmax(fabs(creal(w[i])), fabs(cimag(w[i]))));
+    }
+    scale_wrong += top < 16384.0 - 16.0 || top > 32768.0 + 16.0;
+
+    /* every H column and y */
+    for (int col = 0; col <= 4; col++) {
+      double complex x[4], ref[4];
+      double sum = 0.0;
+      for (int r = 0; r < R; r++) {
+        x[r] = col < 4 ? g.h_re[r][col] + I * g.h_im[r][col] : re.y_re[r] + I * re.y_im[r];
+        sum += fabs(creal(x[r])) + fabs(cimag(x[r]));
       }
+      float_whiten(R, l, q, x, ref);
+      double bound = 1.0 + gain * sum / 512.0;
+      for (int r = 0; r < R; r++) {
+        int32_t got_re = col < 4 ? out.h_re[r][col] : white.y_re[r];
+        int32_t got_im = col < 4 ? out.h_im[r][col] : white.y_im[r];
+        double parts[2][2] = {{got_re, creal(ref[r])}, {got_im, cimag(ref[r])}};
+        for (int p = 0; p < 2; p++) {
+          if (fabs(parts[p][1]) > 32767.0)
+            continue;
+          values++;
+          double error = fabs(parts[p][0] - parts[p][1]);
+          worst = fmax(worst, error / bound);
+          over_bound += error > bound;
+        }
+      }
+      for (int r = R; r < 4; r++)
+        over_bound += col < 4 ? out.h_re[r][col] != g.h_re[r][col] : white.y_re[r] != re.y_re[r];
+    }
   }
-  printf("irc: worst |W C W^H / level - I| %.4f over %d groups, %d floored groups\n", worst,
-         whitened, pivots);
-  check(worst < 0.01 && whitened >= 200, "whitening within 0.01 of the level");
+  printf("irc: %d groups compared (%d floored), %d values, worst error %.2f of the bound, "
+         "%d over it, %d groups off scale\n",
+         compared, floored, values, worst, over_bound, scale_wrong);
+  check(compared >= 400, "enough whitened groups");
+  check(over_bound == 0, "whitened H and y within the error bound");
+  check(scale_wrong == 0, "largest part of 2^(15+q) L^-1 in its range");
 
   /* zero covariance is degenerate */
   tbr_grp g, out;
@@ -668,19 +749,29 @@ static void test_irc(void)
   g.job.desc.rx = 2;
   g.job.desc.irc = 1;
   g.h_re[0][0] = 1234;
-  check(tbr_irc_group(&b, &g, &out, &st) == 1 && out.sigma2 == 0 && out.h_re[0][0] == 1234,
+  check(tbr_irc_group(&b, &g, &out, &st) == 1 && out.sigma2 == 0 && out.h_re[0][0] == 1234 &&
+            !st.active,
         "degenerate covariance");
 
-  /* reciprocals */
-  double worst_recip = 0, worst_rsqrt = 0;
-  for (int32_t x = 32768; x < 65536; x += 7)
-    worst_recip = fmax(worst_recip, (fabs(tbr_irc_recip(x) - 2147483648.0 / x) - 1.0) / (2147483648.0 / x));
-  for (int64_t p = 1 << 18; p < 0x7FFFFFFF; p += (p >> 6) + 1)
-    worst_rsqrt = fmax(worst_rsqrt,
-                       (fabs(tbr_irc_rsqrt((int32_t)p) - fmin(32767, 16777216.0 / sqrt((double)p))) - 1.0) /
-                           (16777216.0 / sqrt((double)p)));
-  check(worst_recip < 1e-3 && worst_rsqrt < 1e-3, "RECIP %.2g and RSQRT %.2g error over 1 LSB + 0.1%%",
-        worst_recip, worst_rsqrt);
+  /* a singular covariance floors its second pivot */
+  g.cov.diag[0] = g.cov.diag[1] = 5000;
+  g.cov.off_re[0] = 5000;
+  check(tbr_irc_group(&b, &g, &out, &st) == 1 && st.active, "zero pivot loads the floor");
+
+  /* irc=0 passes through */
+  g.job.desc.irc = 0;
+  g.sigma2 = 777;
+  check(tbr_irc_group(&b, &g, &out, &st) == 0 && out.sigma2 == 777 && out.h_re[0][0] == 1234 &&
+            !st.active,
+        "irc=0 group unchanged");
+
+  /* reciprocal square root */
+  double worst_rsqrt = 0;
+  for (int32_t x = 1 << 14; x < 1 << 16; x++) {
+    double want = 8388608.0 / sqrt((double)x);
+    worst_rsqrt = fmax(worst_rsqrt, fabs(tbr_irc_rsqrt(x) - want) / want);
+  }
+  check(worst_rsqrt <= 1.0 / 8192.0, "RSQRT within 2^-13 (%.2g)", worst_rsqrt);
 }
 
 /* STREAM BUILDING */

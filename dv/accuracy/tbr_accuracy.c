@@ -161,7 +161,8 @@ static int64_t lattice_best(const tbr_search_job *job) {
  * first of these causes that applies: a rank-flagged layer; the ML point no
  * longer the best on the model's own R and y-hat (rounding); the ML point not
  * among the leaves after a cap hit (cap) or without one (ordering); the ML
- * point among the leaves but not chosen (rescoring). */
+ * point among the leaves but not chosen (rescoring). The approximate squares
+ * show up as cap hits, because they slow the search down. */
 static int run_ver(double snr_db, long count, uint64_t seed, int list) {
   ref_rng g;
   ref_rng_seed(&g, seed);

@@ -19,7 +19,7 @@ CHUNK = 5000
 # Causes of the vectors that the model alone gets wrong, as tbr_accuracy counts them
 CAUSES = (("extra_rank", "rank-flag erasure"),
           ("extra_cap", "cap hit at line rate"),
-          ("extra_ordering", "approximate squares in the ordering"),
+          ("extra_ordering", "missed without a cap hit"),
           ("extra_rounding", "rounding of R and y-hat"),
           ("extra_rescoring", "rescoring of the leaves"))
 
@@ -107,9 +107,9 @@ def ver_seed(pool, program, seed, vectors, failed):
     print("4x4 16-QAM hard vector error rate, seed %d, %d vectors a point, SNR as Es/N0 per "
           "layer:" % (seed, vectors))
     print("  SNR dB  model      ML         rank-flagged  cap hits   model alone: rank  cap  "
-          "ordering  rounding  rescoring")
+          "missed  rounding  rescoring")
     for snr, p in sorted(fine.items()):
-        print("  %5.1f   %.3e  %.3e  %12d  %8d   %17d  %3d  %8d  %8d  %9d" %
+        print("  %5.1f   %.3e  %.3e  %12d  %8d   %17d  %3d  %6d  %8d  %9d" %
               (snr, rate(p, "model"), rate(p, "ml"), p["rank"], p["cap"], p["extra_rank"],
                p["extra_cap"], p["extra_ordering"], p["extra_rounding"], p["extra_rescoring"]))
     snr_ml = crossing(fine, "ml")

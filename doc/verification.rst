@@ -197,3 +197,80 @@ top-level test, which writes the staging registers back before the final
 counter comparison. The survivors need a test or a proof. M01, M11 and M28 change a reset value,
 and the Yosys passes cannot show equivalence for a register whose reset value
 differs even when no output can see it.
+
+Accuracy
+========
+
+The accuracy targets are measured on the C model, which the RTL matches bit
+for bit, with ``make accuracy``. The run is outside CI. Every vector is one RE
+with its own channel (a group of one), taken through the model's whitening,
+QR, rotation, pool, search and LLR stages in order. The pool runs as for a
+full symbol of 3,276 REs at line rate, so each RE gets the cap that the pool
+would grant it there. The large build is used with list 16, cap 64 and
+llr_shift 0.
+
+Channel entries are i.i.d. CN(0, 1), symbols are the TS 38.211 Gray-mapped
+QAM points of unit energy, and the SNR is Es/N0 per layer. H and y are
+quantized to 2048 LSB per unit in the 4x4 runs. The error rate at 1e-2 is
+read from a straight-line fit of log10 of the rate against SNR on a half-dB
+grid, over the points between 3e-3 and 3e-2, each weighted by its error
+count.
+
+References
+----------
+
+The references are floating-point C in ``dv/accuracy/tbr_ref.c``, written
+apart from the model:
+
+- exhaustive ML for 4x4 16-QAM over all 65,536 hypotheses, both through the
+  triangular form and directly on H
+- exhaustive ML for two layers of 16-QAM (256 hypotheses)
+- exact max-log LLRs by one depth-first search per bit, and an unbounded
+  best-first list search
+- Cholesky whitening of H and y by the covariance
+
+Each run first checks the references against each other (max-log by search
+against the exhaustive one, the list search against the depth-first one,
+the two exhaustive ML forms, the 2-layer ML against the search, and W C W^H
+against the identity). Any disagreement fails the run.
+
+Vector error rate
+-----------------
+
+For each of the seeds 1, 2 and 3, a coarse sweep from 8 to 24 dB brackets the
+crossing, and a fine sweep at 0.5 dB steps measures it. The same vectors go
+through the model and exhaustive ML. The target is a gap within 0.3 dB at
+every seed.
+
+A vector that the model gets wrong and ML gets right is put down to the first
+cause that applies:
+
+- rank: a layer was flagged and erased
+- rounding: the ML point is not the best point on the model's own R and y-hat
+  (the MMSE term removed, as tbr_llr does)
+- cap hit: the ML point is not among the leaves and the search hit its cap
+- missed: the ML point is not among the leaves without a cap hit
+- rescoring: the ML point is among the leaves but not chosen
+
+The run prints, for each cause, the gap that would remain without the
+vectors of that cause. The causes overlap, so these figures do not add up.
+
+Whitening
+---------
+
+Two layers of 16-QAM are received on 4 antennas together with one 16-QAM
+interferer on its own CN(0, 1) channel, at 0, 10, 20, 30 and 40 dB above the
+noise (INR). The covariance beats carry the true interference-plus-noise
+covariance of the RE, and the header carries the mean of its diagonal as
+sigma squared. The samples are scaled so that the received power is 4096 LSB
+rms per antenna, as an AGC would set it, and none clips. The reference is
+exhaustive ML on the floating-point whitened H and y. The model runs with
+irc=1 and, for contrast, with irc=0 on the same vectors. The target is a gap
+within 0.3 dB at every INR.
+
+LLR signs
+---------
+
+At 4x4 64-QAM and 24 dB with llr_shift 3, the signs of the model's LLRs are
+compared with the exact max-log LLRs wherever the reference magnitude is
+above 1.0. The target is at least 99% agreement.

@@ -162,9 +162,10 @@ def white_level(pool, program, inr, seed, vectors, failed):
         verdict = "met" if gap <= WHITE_GAP_DB else "MISSED"
         if gap > WHITE_GAP_DB:
             failed.append("whitening gap %.2f dB at %d dB" % (gap, inr))
+    plain_text = shown(snr_plain) if snr_plain is not None else "   >%d" % max(coarse)
     print("  %3d      %s    %s      %s   %s    %5.1f%%   %6d   %s" %
-          (inr, shown(snr_ref), shown(snr_irc), gap_text, shown(snr_plain), 100 * pivots,
-           clipped, verdict))
+          (inr, shown(snr_ref), shown(snr_irc), gap_text, plain_text, 100 * pivots, clipped,
+           verdict))
     return fine
 
 

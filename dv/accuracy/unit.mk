@@ -2,6 +2,8 @@ PYTHON ?= python3
 ACC_CC ?= gcc
 ACC_BUILD := $(BUILD)/accuracy
 ACC_JOBS ?= 2
+# Reduced runs for iteration, for example ACC_ARGS="--runs white --white-vectors 20000"
+ACC_ARGS ?=
 
 ACC_MODEL := $(filter-out %_test.c %_dpi.c,$(wildcard dv/model/*.c))
 ACC_BACK := dv/model/tbr_pool.c dv/model/tbr_search.c dv/model/tbr_llr.c
@@ -40,6 +42,6 @@ test-py3gpp: $(ACC_BUILD)/tbr_single
 	$(PYTHON) dv/accuracy/tbr_py3gpp.py $(ACC_BUILD)/tbr_single
 
 accuracy: $(ACC_BUILD)/tbr_accuracy
-	$(PYTHON) dv/accuracy/tbr_accuracy.py $(ACC_BUILD)/tbr_accuracy --jobs $(ACC_JOBS)
+	$(PYTHON) dv/accuracy/tbr_accuracy.py $(ACC_BUILD)/tbr_accuracy --jobs $(ACC_JOBS) $(ACC_ARGS)
 
 UNIT_TESTS += test-back test-py3gpp

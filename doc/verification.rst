@@ -275,8 +275,8 @@ At 4x4 64-QAM and 24 dB with llr_shift 3, the signs of the model's LLRs are
 compared with the exact max-log LLRs wherever the reference magnitude is
 above 1.0. The target is at least 99% agreement.
 
-Results
--------
+Measured figures
+----------------
 
 The figures below come from runs at 20,000 vectors a point, the least the
 targets allow, with the options given. A plain ``make accuracy`` uses 60,000

@@ -158,11 +158,13 @@ static int64_t lattice_best(const tbr_search_job *job) {
 /* HARD VECTOR ERROR RATE, 4x4 16-QAM
  *
  * A vector that the model gets wrong and ML gets right is put down to the
- * first of these causes that applies: a rank-flagged layer; the ML point no
- * longer the best on the model's own R and y-hat (rounding); the ML point not
- * among the leaves after a cap hit (cap) or without one (ordering); the ML
- * point among the leaves but not chosen (rescoring). The approximate squares
- * show up as cap hits, because they slow the search down. */
+ * first cause that applies, in this order:
+ *   rank       a layer was flagged
+ *   rounding   the ML point is not the best on the model's own R and y-hat
+ *   rescoring  the ML point is a leaf but was not chosen
+ *   cap        the ML point is not a leaf and the cap was hit
+ *   ordering   the ML point is not a leaf without a cap hit
+ * Any loss from the approximate squares shows up as cap hits. */
 static int run_ver(double snr_db, long count, uint64_t seed, int list) {
   ref_rng g;
   ref_rng_seed(&g, seed);

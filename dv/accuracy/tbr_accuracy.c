@@ -247,7 +247,7 @@ static int run_sign(double snr_db, long count, uint64_t seed, int shift) {
 
 /* WHITENING, 2 layers of 16-QAM and one 16-QAM interferer on 4 antennas */
 #define WHITE_LAYERS 2
-#define WHITE_RMS 4096.0   /* input LSB of the received power, per antenna */
+#define WHITE_RMS 4096.0   /* received rms per antenna, input LSB */
 
 typedef struct {
   double complex h[REF_MAX_RX][REF_MAX_LAYERS];

@@ -278,20 +278,19 @@ above 1.0. The target is at least 99% agreement.
 Measured figures
 ----------------
 
-The figures below come from runs at 20,000 vectors a point, the least the
-targets allow, with the options given. A plain ``make accuracy`` uses 60,000
-vectors a point for the vector error rate and 40,000 for whitening, and it
-has not been run on this revision.
+All figures come from one ``make accuracy`` run, which takes about 18
+minutes on two cores. It uses 60,000 vectors a point for the vector error
+rate, 40,000 for whitening and 2,000 for the LLR signs, and all ten checks
+pass.
 
-Vector error rate at 1e-2, 4x4 16-QAM
-(``make accuracy ACC_ARGS="--vectors 20000 --runs ver"``):
+Vector error rate at 1e-2, 4x4 16-QAM:
 
 =====  ========  ==========  ========  ========
 Seed   ML (dB)   Model (dB)  Gap (dB)  Result
 =====  ========  ==========  ========  ========
-1      15.46     15.66       0.20      met
-2      15.36     15.59       0.23      met
-3      15.37     15.54       0.17      met
+1      15.42     15.60       0.18      met
+2      15.37     15.56       0.19      met
+3      15.38     15.55       0.17      met
 =====  ========  ==========  ========  ========
 
 Gap that would remain without the vectors of each cause, in dB, seeds 1, 2
@@ -300,34 +299,33 @@ and 3:
 =========  ================  ================================
 Cause      Gap without it    Vectors over the fine sweep
 =========  ================  ================================
-rank       0.13, 0.17, 0.13  54, 52, 48
-cap hit    0.07, 0.08, 0.05  146, 168, 133
-missed     0.20, 0.23, 0.17  0, 0, 0
-rounding   0.13, 0.16, 0.10  88, 83, 80
-rescoring  0.18, 0.22, 0.16  18, 14, 15
+rank       0.13, 0.15, 0.13  137, 120, 122
+cap hit    0.05, 0.05, 0.05  451, 473, 425
+missed     0.18, 0.19, 0.17  0, 0, 0
+rounding   0.11, 0.12, 0.10  252, 250, 238
+rescoring  0.16, 0.17, 0.15  54, 51, 47
 =========  ================  ================================
 
 The caps that the pool grants at line rate are the largest single loss.
 No vector is lost by the ordering without a cap hit, so any loss from the
 approximate squares shows up as cap hits.
 
-Whitening, SNR at a vector error rate of 1e-2
-(``make accuracy ACC_ARGS="--runs white --white-vectors 20000"``):
+Whitening, SNR at a vector error rate of 1e-2:
 
 =======  ========  ===========  ========  ===========  ========
 INR dB   ML (dB)   irc=1 (dB)   Gap (dB)  irc=0 (dB)   Result
 =======  ========  ===========  ========  ===========  ========
-0        14.90     14.91        0.01      17.05        met
-10       15.89     15.92        0.03      24.56        met
-20       16.18     16.16        -0.03     above 30     met
-30       16.09     16.11        0.02      above 30     met
-40       16.08     16.10        0.02      above 30     met
+0        14.88     14.89        0.01      17.05        met
+10       15.84     15.84        0.00      24.56        met
+20       16.07     16.08        0.01      above 30     met
+30       16.06     16.09        0.02      above 30     met
+40       16.05     16.08        0.03      above 30     met
 =======  ========  ===========  ========  ===========  ========
 
 No group loaded the pivot floor and no sample clipped. Without whitening
 the model does not reach 1e-2 below 30 dB once the interferer is 20 dB above
-the noise.
+the noise. The run covers one covariance scale (4096 LSB rms), and the unit
+bench of tbr_irc covers the rest of the input range.
 
-LLR signs at 4x4 64-QAM and 24 dB over 2,000 vectors
-(``make accuracy ACC_ARGS="--runs sign"``): 47,889 of 47,969 signs agree
-(99.83%, target 99%), and no LLR is zero.
+LLR signs at 4x4 64-QAM and 24 dB: 47,889 of 47,969 signs agree (99.83%,
+target 99%), and none of the counted LLRs is zero.

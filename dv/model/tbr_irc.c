@@ -139,7 +139,7 @@ int tbr_irc_group(const tbr_build *b, const tbr_grp *in, tbr_grp *out, tbr_irc_s
   st->active = 1;
 
   int z = bitlen(largest) - 1;
-  int t = z >= 28 ? (z - 28) / 2 : -((29 - z) / 2);
+  int t = z >= 28 ? (z - 28) / 2 : -((29 - z) / 2);   /* floor((z - 28) / 2) */
   cplx a[TBR_MAX_RX][TBR_MAX_RX];   /* lower triangle */
   memset(a, 0, sizeof(a));
   int64_t noise = 0;

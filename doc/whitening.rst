@@ -1,14 +1,23 @@
 Whitening unit
 ==============
 
-tbr_irc sits between tbr_ing and tbr_qr. When a job has irc=1 it factors
-each group's noise covariance C = L L^H and multiplies the group's channel
-estimate and every RE's received vector by a lower-triangular matrix W, so
-that the noise seen by tbr_qr is white with a variance equal to the mean of
-C's diagonal. That level is passed on as the group's sigma squared, so tbr_qr
-sees the same formats in both modes: s16 H and a u32 sigma squared in units
-of the squared input LSB. When a job has irc=0 the unit passes H, sigma
-squared and the REs on unchanged.
+tbr_irc sits between tbr_ing and tbr_qr. When a job has irc=1 it turns each
+group's noise covariance C into a lower-triangular whitening matrix W with
+W C W^H = kappa^2 I, where kappa is a power of two chosen per group, and
+multiplies the group's channel estimate and every RE's received vector by W.
+The noise seen by tbr_qr is then white with variance kappa^2, which is passed
+on as the group's sigma squared. tbr_qr therefore sees the same formats in
+both modes: s16 H and a u32 sigma squared in units of the squared input LSB.
+When a job has irc=0 the unit passes H, sigma squared and the REs on
+unchanged.
+
+W is found without a square root or a division on the serial path. We
+eliminate the normalized covariance column by column with integer row
+operations that scale rows instead of dividing them, apply the same
+operations to the identity, and normalize each row of the result once at the
+end with a reciprocal square root. The covariance is brought to a per-group
+block-floating scale first, so every covariance level in the input range is
+handled with the same precision.
 
 Ports
 -----
@@ -29,7 +38,7 @@ Port               Dir  Type                           Description
 ``o_grp``          out  ``grp_rec_t``                  Whitened H and its sigma squared
 ``o_re_valid``     out  logic                          An RE record is offered to tbr_rot
 ``i_re_ready``     in   logic                          tbr_rot takes the RE record
-``o_re``           out  ``re_rec_t``                  Whitened received samples
+``o_re``           out  ``re_rec_t``                   Whitened received samples
 ``o_pivot_flag``   out  ``[NUM_CARRIERS]``             One-cycle pulse per group that loaded
                                                        the pivot floor, by carrier
 =================  ===  =============================  ===========================================
@@ -38,24 +47,22 @@ Streams
 -------
 
 Groups and REs arrive on separate streams and leave on separate streams.
-Every group enters the factor pipeline and a record store of 32 groups
-(``tbr_ram_1r1w``) in the same cycle, whatever its mode, and ``o_grp_ready``
-is high when both can take it. The pipeline has a fixed depth of 92 stages and
-takes a new group every cycle. When a group's factor and its stored record are
-both at the head, they are combined:
+Every group enters the factor pipeline and a record store (``tbr_ram_1r1w``)
+in the same cycle, whatever its mode, and ``o_grp_ready`` is high when both
+can take it. The factor pipeline accepts a group at most once every 8
+cycles. When a group's factor and its stored record are both at the head,
+they are combined:
 
 * An irc=0 group leaves unchanged as soon as no irc=1 group is ahead of it in
   the H multiplier.
 * An irc=1 group sends its H columns through a vector multiplier, one column a
-  cycle, and leaves with the whitened H once the last column is back. A new
-  irc=1 group can start every ``MAX_LAYERS + 1`` cycles (5 in the large build),
-  which is faster than the five input beats such a group takes.
+  cycle, and leaves with the whitened H once the last column is back.
 
-Either way the group pushes its factor (W, or a mark that the group is irc=0)
-into a factor FIFO of four entries for the RE side.
+Either way the group pushes its factor (W, or a mark that the group is not
+whitened) into a factor FIFO for the RE side.
 
-Every RE record is written into the RE wait buffer, a FIFO of 64 records held
-in ``tbr_ram_1r1w``. The head of the buffer is released under the pairing rule
+Every RE record is written into the RE wait buffer, a FIFO held in
+``tbr_ram_1r1w``. The head of the buffer is released under the pairing rule
 of the design note:
 
 * An RE with ``grp_first`` set and ``erased`` clear pops the next factor. It
@@ -64,156 +71,188 @@ of the design note:
 * An erased RE uses no factor and passes unchanged.
 
 An RE of an irc=1 job is multiplied by its factor, and every other RE passes
-unchanged. Records of one carrier therefore stay in order on both streams,
-and so do records of different carriers, because the unit never reorders.
+unchanged. The unit never reorders, so records of one carrier stay in order
+on both streams, and so do records of different carriers.
 
-The RE path sustains one RE a cycle. The wait buffer must hold the REs that
-arrive during one group latency, which at 0.5 RE a cycle is about half the
-pipeline depth. When it fills, ``o_re_ready`` falls and tbr_ing waits.
+The RE path sustains one RE a cycle. The wait buffer holds the REs that
+arrive during one group latency. When it fills, ``o_re_ready`` falls and
+tbr_ing waits.
 
 Both outputs come from two-entry FIFOs, which hold the record stable while
 valid is high and ready is low. A full output stalls the stage behind it and
 never drops a record. Neither input is ready while ``i_rst_n`` is low, and
 reset empties every buffer and pipeline of the unit.
 
-Level and normalization
------------------------
+Number formats
+--------------
 
-All arithmetic below is on integers. ``floor`` rounds towards minus infinity,
-``>>`` is a shift with floor, and ``sat16`` clamps to -32768 to 32767. The
-receive antennas used are R = rx (2 to 4). Covariance entries and H rows
-beyond R are ignored and passed on unchanged. The diagonal entries are d_i
-(u32) and the upper off-diagonal entries b_ij (i < j, complex, s32 parts).
+All arithmetic is on integers. ``>>`` is an arithmetic shift right (floor),
+``bitlen(x)`` is the number of bits of a non-negative x (0 for 0, so
+``floor(log2 x) = bitlen(x) - 1``), ``rnd(x, n) = (x + 2^(n-1)) >> n``,
+``clampA(x)`` clamps to -(2^30 - 1) to 2^30 - 1 and ``sat16(x)`` clamps to
+-32768 to 32767. Complex values have their real and imaginary parts
+rounded, shifted and clamped separately. Every product is exact, and every
+sum is formed in full before it is shifted.
 
-1. ``S = d_0 + ... + d_(R-1)``, unsigned, 34 bits.
-2. If S is zero the group is degenerate. W is the identity (1024 on the
-   diagonal, zero elsewhere), sigma squared out is zero, and the pivot flag
-   pulses. The steps below are skipped.
-3. ``E = floor(log2 S)`` and ``sh = E - 15`` (from -15 to 18). A value x is
-   normalized as ``x >> sh`` when sh >= 0 and ``x << -sh`` otherwise.
-4. ``S_n`` = normalized S, which lies in [2^15, 2^16). Normalized diagonal
-   ``a_i`` (u16, it always fits) and off-diagonal ``sat16`` of the normalized
-   real and imaginary parts of b_ij.
-5. Level: ``lam_n = (S_n * K_R) >> 16`` with K_2 = 32768, K_3 = 21846 and
-   K_4 = 16384. Sigma squared out is ``min(lam_n << sh, 2^32 - 1)`` when
-   sh >= 0 and ``lam_n >> -sh`` otherwise.
-6. ``q = RECIP(S_n)``, about 2^31 / S_n (see below).
-7. Unit-mean covariance in Q.14: ``c_ii = min((R * a_i * q) >> 17, 65535)``
-   (u16) and ``c_ij = sat16((R * b_ij * q) >> 17)`` for each part of i < j.
-   The lower entries are the conjugates, ``c_ji = (re c_ij, -im c_ij)``, and
-   the negation is done in the 32-bit domain of the next step, so it never
-   saturates.
+==========================  =================  =======================================
+Quantity                    Format             Meaning
+==========================  =================  =======================================
+Normalized covariance A     s31 parts          C times 4^-t, largest diagonal entry
+                                               in [2^28, 2^30)
+Pivot p_j                   u30                Diagonal of A when row j is eliminated
+Row transform E             s31 parts          2^20 on the diagonal at the start
+Row scale r_i               u16                About 2^31 / sqrt(m_i)
+Whitening matrix W          s16 parts, Q.15    Largest part of magnitude in [2^14, 2^15)
+Whitened H and y            s16 parts          Input LSB, noise variance kappa^2
+sigma squared out           u32                kappa^2 = 4^q squared input LSB
+==========================  =================  =======================================
 
-W does not depend on the exponent, because normalization scales C and the
-level alike.
+Algorithm
+---------
 
-Cholesky factor
----------------
+R is the job's ``rx`` (2 to 4). Indices i, j and k run from 0 to R - 1, and
+covariance entries with a row or column at or above R are ignored. The
+diagonal entries are d_i (u32) and the upper off-diagonal entries b_ij
+(i < j, s32 parts) as ``cov_t`` holds them.
 
-The factor L of the unit-mean covariance is kept as reciprocal pivots r_j
-(Q.10, u15) and off-diagonal entries l_ij (Q.14, s16 parts). For j = 0 to
-R - 1, in order:
+Normalization
+~~~~~~~~~~~~~
 
-1. Pivot in Q.28: ``P_j = (c_jj << 14) - sum over k < j of (re l_jk^2 +
-   im l_jk^2)``, signed 34 bits. The sum is exact and never wraps, so a
-   covariance that is not positive definite gives a negative pivot.
-2. When ``P_j < 2^18`` (a pivot below 2^-10 of the level, zero or negative
-   included) P_j is set to 2^18 and the group's pivot flag is set.
-3. ``r_j = RSQRT(P_j)``, about 2^24 / sqrt(P_j).
-4. For each i > j, complex: ``A_ij = (c_ij << 14) - sum over k < j of l_ik
-   conj(l_jk)``, signed 34 bits per part and exact, then ``a = sat16((A_ij +
-   2^13) >> 14)`` and ``l_ij = sat16((a * r_j + 2^9) >> 10)`` per part.
+1. ``M`` is the largest d_i. If M is zero the group is degenerate, as
+   described below, and the steps that follow are skipped.
+2. ``z = bitlen(M) - 1`` (0 to 31) and ``t = floor((z - 28) / 2)``, from -14
+   to 1. A value x is normalized as ``x >> 2t`` when t >= 0 and as
+   ``x * 4^-t`` otherwise.
+3. The diagonal of A is ``A_ii`` = normalized d_i, real. Below the diagonal,
+   ``A_ij = clampA(normalized conj(b_ji))`` for i > j, which takes the real
+   part of b_ji and the negated imaginary part, normalized before the clamp.
+   A is Hermitian, and only its lower triangle is kept.
+4. The group's noise level is its smallest normalized diagonal entry
+   ``m = min A_ii``, and the pivot floor is ``phi = max(m >> 20, 1)``.
+5. E starts as ``E_ii = 2^20`` on the diagonal and zero elsewhere.
 
-Every product here is exact, and the sums are formed in full before any
-rounding, so their order does not matter.
+The largest diagonal entry of A lies in [2^28, 2^30), and every other
+diagonal entry is smaller, so the diagonal needs no clamp.
+
+Elimination
+~~~~~~~~~~~
+
+For j = 0 to R - 1, in order:
+
+1. ``p_j = A_jj``. When ``p_j < phi`` (zero and negative included) it is set
+   to phi and the group's pivot flag is set.
+2. When j = R - 1 the elimination ends.
+3. ``s_j = bitlen(p_j)`` (1 to 30).
+4. For every row i with j < i < R:
+
+   * ``A_ik = clampA((p_j * A_ik - A_ij * conj(A_kj)) >> s_j)`` for
+     j < k <= i,
+   * ``E_ik = clampA((p_j * E_ik - A_ij * E_jk) >> s_j)`` for k <= j and for
+     k = i.
+
+All updates of step j read the values from before step j. Neither A_ij
+(column j) nor row j of E changes in step j, and the imaginary part of A_ii
+stays zero. The two products of an update and their difference fit in 64
+bits.
+
+Row j of E is final after step j - 1. The factor ``p_j / 2^s_j`` lies in
+[1/2, 1), so E_ii falls from 2^20 to no less than 2^17, and the trailing part
+of A keeps its scale. Setting p_j to phi loads the diagonal of the
+remaining covariance by the difference, so the rest of the elimination whitens
+that loaded covariance.
 
 Whitening matrix
-----------------
+~~~~~~~~~~~~~~~~
 
-W = L^-1 in Q.10 with s16 parts, column by column:
+In exact arithmetic E C E^H is diagonal, with entry i equal to
+``4^t 2^20 p_i E_ii``. Each row of E is therefore scaled by the reciprocal
+square root of ``p_i E_ii``, and the whole matrix by a power of two that puts
+its largest part at the top of the s16 range.
 
-* ``W_jj = r_j`` (real).
-* For i > j: ``t = sat16((sum over k = j to i-1 of l_ik W_kj + 2^13) >>
-  14)`` per part, where l_ik W_kj is a full complex product, and then
-  ``W_ij = sat16(-((r_i * t + 2^9) >> 10))`` per part.
+1. ``P_i = p_i * E_ii`` (below 2^50), ``e_i = floor((bitlen(P_i) - 1) / 2)``
+   and ``m_i = P_i >> (2 e_i - 30)`` when 2 e_i >= 30, else
+   ``P_i << (30 - 2 e_i)``. m_i lies in [2^30, 2^32).
+2. ``r_i = RSQRT(m_i >> 16)``.
+3. ``e_min`` is the smallest e_i and ``V_ik = (E_ik * r_i) >> (e_i - e_min)``
+   for k <= i.
+4. ``b = bitlen`` of the bitwise OR of the magnitudes of the real and
+   imaginary parts of every V_ik (k <= i < R), and ``h = b - 15``. b is at
+   least 32, so h is positive.
+5. ``W_ik = sat16(rnd(V_ik, h))`` for k <= i. W_ii is real. W is zero above
+   the diagonal and in rows and columns at or above R.
+6. ``q = t + 26 + e_min - b``. Sigma squared out is 0 when q < 0,
+   ``2^32 - 1`` when q >= 16 and ``4^q`` otherwise.
 
-The entries above the diagonal are zero. For an irc=1 job each whitened
-vector is ``x'_i = sat16((sum over j <= i of W_ij x_j + 2^9) >> 10)`` per
-part, for i < R, with full complex products. This applies to every RE's
-samples y and to every column of H (all four layer columns). An irc=1 group
-record leaves with the whitened H, sigma squared out from step 5 and its
-covariance unchanged.
+W then approximates 2^15 kappa L^-1 with kappa = 2^q, where C = L L^H is the
+Cholesky factorization of the received covariance.
 
-The pivot flag pulses ``o_pivot_flag[carrier]`` once for a group when any of
-its R pivots was floored, or when the group is degenerate. An irc=0 group
-never pulses it.
+Whitening
+~~~~~~~~~
 
-Reciprocal and reciprocal square root
--------------------------------------
+For an irc=1 group that is not degenerate, each whitened vector is
 
-Both come from a seed table and one Newton step. The tables are
+``x'_i = sat16(rnd(sum over k <= i of W_ik x_k, 15))`` for i < R,
 
-* ``TR[i] = round(2^23 / (2i + 1))`` for i = 64 to 127,
-* ``TS[i] = round(2^19 / sqrt(2i + 1))`` for i = 32 to 127,
+with full complex products, and ``x'_i = x_i`` for i >= R. This applies to
+every non-erased RE's samples y and to every column of H (all four layer
+columns). The group record leaves with the whitened H, sigma squared out and
+its covariance unchanged.
 
-where no entry lies on a rounding tie.
+Degenerate groups and the pivot flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``RECIP(x)`` for x in [2^15, 2^16):
+A degenerate group (M = 0) is not whitened. Its H and its REs pass
+unchanged, and its sigma squared out is 0, which tbr_qr clamps to its floor.
 
-1. ``y0 = TR[x >> 9]``
-2. ``t = x * y0`` (u32), ``e = (2^32 - t) >> 16``
-3. ``RECIP = min((y0 * e) >> 15, 65535)``
+``o_pivot_flag[carrier]`` pulses once for an irc=1 group when one of its R
+pivots was set to phi or when the group is degenerate. An irc=0 group never
+pulses it.
 
-``RSQRT(P)`` for P in [2^18, 2^31):
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
 
-1. ``k = floor(floor(log2 P) / 2) - 7`` (2 to 8) and ``m = P >> 2k``, which
-   lies in [2^14, 2^16)
-2. ``y0 = TS[m >> 9]``
-3. ``s = (y0 * y0) >> 16``, ``t = (m * s) >> 14``, ``e = 3 * 2^16 - t``
-4. ``y1 = (y0 * e) >> 17``
-5. ``RSQRT = min(y1 >> (k - 1), 32767)``
+RSQRT(x) for x in [2^14, 2^16) comes from a seed table and one Newton step.
+The table is ``TS[i] = round(2^19 / sqrt(2i + 1))`` for i = 32 to 127, where
+no entry lies on a rounding tie.
+
+1. ``y0 = TS[x >> 9]``
+2. ``s = (y0 * y0) >> 16``, ``u = (x * s) >> 14``, ``v = 3 * 2^16 - u``
+3. ``y1 = (y0 * v) >> 17``
+4. ``RSQRT = min(y1, 65535)``
+
+RSQRT(x) is within 2^-13 of 2^23 / sqrt(x), relative.
 
 Precision
 ---------
 
-The unit-mean covariance has 14 fraction bits, and the pivot floor is 2^-10
-of the level. Against the same integers in floating point, W C W^H stays
-within a few 10^-3 of the level times the identity for covariances without a
-strong interferer. With an interferer 20 dB or more above the noise the small
-pivots lose relative precision, and the interference is suppressed only
-partly. A pivot below the floor is loaded with it, so the affected direction
-is whitened as if the noise there were 30 dB below the level.
+We compare the unit with floating-point whitening of the same integer
+inputs: ``x_ref = 2^q L^-1 x`` in double precision, where L is the Cholesky
+factor of the received covariance (R x R, as integers) and q is the unit's
+own. The bound applies to a covariance that is positive definite and whose
+pivots are not floored. With ``delta`` the smallest diagonal entry of L
+squared and M the largest diagonal entry of C, every part of every whitened
+H column and y that is not saturated in the reference meets
+
+``|x' - x_ref| <= 1 + 2^-9 g S``, with ``g = max(1, 2^-17 M / delta)``
+
+where S is the sum of the magnitudes of the real and imaginary parts of the
+input vector over the first R antennas. Over interference-to-noise ratios of
+0 to 40 dB, g is 1 unless the noise is below a few squared LSB, where the
+integer covariance itself is close to singular.
+
+The choice of q is checked on the same groups. The largest part of
+``2^(15+q) L^-1`` in floating point lies in [2^14 - 16, 2^15 + 16], which is
+the range of the largest part of W widened by the error of the factor.
 
 Pipeline
 --------
 
-Each stage holds one multiply of at most 16 x 18 bits or one add of at most
-36 bits, in parallel over the entries of the matrix. The factor pipeline has
-11 stages for the level, the reciprocal and the unit-mean covariance, 15 for
-each Cholesky column (products, three adder levels, pivot and floor, seven
-for the reciprocal square root, then the products and rounding of l) and 7
-for each row of W. The multiplication by R is one add (R = 3) or a shift.
-
-The vector multiplier has five stages: 40 real products, complex terms, two
-adder levels and the rounding. One instance serves the REs at one a cycle and
-a second one the H columns. The RE path advances unless its output FIFO is
-full, and the factor pipeline advances unless its own two-entry output FIFO is
-full.
-
-Groups take about 100 cycles from input to output in both modes, and REs
-wait in the buffer for their group's factor for about as long. Many registers
-of the factor pipeline hold values that later stages no longer read, and
-synthesis removes them. The live values of the groups in flight still make
-the pipeline the largest part of the unit. Because irc=1 groups arrive at
-most every five cycles, each stage could be shared over four cycles to cut
-its size.
+The factor pipeline is described in its own section once its stage plan is
+fixed. It shares its multipliers over the 8 cycles of a group.
 
 Verification
 ------------
 
-tbr_irc has no unit testbench in the project and is covered by the top-level
-tests. During design it was compared record by record with the reference
-model in both builds, over about 1,400 groups (1,000 of them irc=1, with
-positive definite, indefinite, zero and interferer-dominated covariances) and
-5,000 REs with random stalls, and it matched bit for bit, pivot flags
-included.
+The unit is covered by the top-level tests and by its own bench, which
+compares the whitened H, y and sigma squared with a floating-point whitening
+written independently in C, to the bound above.

@@ -123,10 +123,12 @@ Normalization
 2. ``z = bitlen(M) - 1`` (0 to 31) and ``t = floor((z - 28) / 2)``, from -14
    to 1. A value x is normalized as ``x >> 2t`` when t >= 0 and as
    ``x * 4^-t`` otherwise.
-3. The diagonal of A is ``A_ii`` = normalized d_i, real. Below the diagonal,
-   ``A_ij = clampA(normalized conj(b_ji))`` for i > j, which takes the real
-   part of b_ji and the negated imaginary part, normalized before the clamp.
-   A is Hermitian, and only its lower triangle is kept.
+3. The diagonal of A is ``A_ii`` = normalized d_i, real. Below the diagonal
+   (i > j), A_ij is the conjugate of b_ji. Its real part is
+   ``clampA(n_re)`` and its imaginary part ``clampA(-n_im)``, where n_re and
+   n_im are the normalized real and imaginary parts of b_ji. Note that the
+   imaginary part is normalized before it is negated. A is Hermitian, and
+   only its lower triangle is kept.
 4. The group's noise level is its smallest normalized diagonal entry
    ``m = min A_ii``, and the pivot floor is ``phi = max(m >> 20, 1)``.
 5. E starts as ``E_ii = 2^20`` on the diagonal and zero elsewhere.

@@ -104,7 +104,7 @@ module tbr_irc
 
   always_comb begin
     whitened_grp        = store_grp;
-    whitened_grp.sigma2 = factor_out.sigma2;
+    whitened_grp.sigma2 = store_grp.job.desc.irc ? factor_out.sigma2 : store_grp.sigma2;
   end
 
   // COLUMN ISSUE
@@ -234,7 +234,7 @@ module tbr_irc
       o_pivot_flag <= '0;
     end else begin
       o_pivot_flag <= '0;
-      if (start && factor_out.pivot) begin
+      if (combine && factor_out.pivot) begin
         o_pivot_flag[store_grp.job.carrier] <= 1'b1;
       end
     end

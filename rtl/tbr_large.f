@@ -10,9 +10,10 @@ rtl/tbr_ing_out.sv
 rtl/tbr_irc.sv
 rtl/tbr_irc_apply.sv
 rtl/tbr_irc_buffer.sv
-rtl/tbr_irc_cholesky.sv
 rtl/tbr_irc_factor.sv
-rtl/tbr_irc_inverse.sv
+rtl/tbr_irc_lane.sv
+rtl/tbr_irc_scale.sv
+rtl/tbr_irc_step.sv
 rtl/tbr_qr.sv
 rtl/tbr_qr_cordic.sv
 rtl/tbr_qr_out.sv

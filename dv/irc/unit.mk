@@ -1,0 +1,59 @@
+IRC_TB := dv/irc/tbr_irc_tb.sv
+IRC_RTL := rtl/tbr_pkg.sv rtl/tbr_irc_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv \
+	rtl/tbr_irc_buffer.sv rtl/tbr_irc_apply.sv rtl/tbr_irc_lane.sv rtl/tbr_irc_step.sv \
+	rtl/tbr_irc_scale.sv rtl/tbr_irc_factor.sv rtl/tbr_irc.sv
+IRC_C := $(filter-out %_test.c,$(wildcard dv/model/*.c)) dv/irc/tbr_irc_float.c
+IRC_JOBS ?= 2
+IRC_SEEDS ?= 1 2
+# The bit-exact comparison with the reference model's tbr_irc functions
+IRC_MODEL ?= 0
+
+# Waived for the bench only: package parameters that other units use, and the
+# bench's blocking updates, declaration initial values and counters shared by
+# its monitors, which are intended.
+IRC_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
+	-Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT -Wno-MULTIDRIVENPROC \
+	--build-jobs $(IRC_JOBS) -j $(IRC_JOBS) --top-module tbr_irc_tb \
+	-CFLAGS "-O0" -LDFLAGS -lm
+
+# The model is C and Verilator compiles its own sources as C++, so the model
+# and the float reference go into a library built with the C compiler first.
+IRC_CC ?= gcc
+IRC_LIB := $(BUILD)/irc/model/libtbr_irc_ref.a
+
+$(IRC_LIB): $(IRC_C) $(wildcard dv/model/*.h)
+	@mkdir -p $(BUILD)/irc/model
+	rm -f $(BUILD)/irc/model/*.o $@
+	for f in $(IRC_C); do \
+	  $(IRC_CC) -O1 -std=gnu11 -Idv/model -Iinclude \
+	    -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
+	    -c $$f -o $(BUILD)/irc/model/$$(basename $$f .c).o || exit 1; \
+	done
+	ar rcs $@ $(BUILD)/irc/model/*.o
+
+.PHONY: test-irc
+
+test-irc: $(BUILD)/irc/large/Vtbr_irc_tb $(BUILD)/irc/small/Vtbr_irc_tb
+	@status=0; for b in large small; do for s in $(IRC_SEEDS); do \
+	  log=$(BUILD)/irc/$$b-$$s.log; \
+	  $(BUILD)/irc/$$b/Vtbr_irc_tb +verilator+rand+reset+2 +seed=$$s +model=$(IRC_MODEL) \
+	    > $$log 2>&1; \
+	  rc=$$?; grep -v "^ \|^ERROR\|^- " $$log | tail -8; grep "^  INR" $$log; \
+	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || status=1; \
+	done; done; exit $$status
+
+# Verilator's own makefile does not see the library, so the old binary goes
+# first to force the link.
+$(BUILD)/irc/large/Vtbr_irc_tb: $(IRC_TB) $(IRC_RTL) $(IRC_LIB)
+	@mkdir -p $(BUILD)/irc/large
+	rm -f $@
+	$(VERILATOR) $(IRC_FLAGS) --Mdir $(BUILD)/irc/large $(IRC_RTL) $(IRC_TB) \
+	  $(abspath $(IRC_LIB)) -o Vtbr_irc_tb
+
+$(BUILD)/irc/small/Vtbr_irc_tb: $(IRC_TB) $(IRC_RTL) $(IRC_LIB)
+	@mkdir -p $(BUILD)/irc/small
+	rm -f $@
+	$(VERILATOR) $(IRC_FLAGS) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/irc/small $(IRC_RTL) \
+	  $(IRC_TB) $(abspath $(IRC_LIB)) -o Vtbr_irc_tb
+
+UNIT_TESTS += test-irc

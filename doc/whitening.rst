@@ -249,12 +249,71 @@ the range of the largest part of W widened by the error of the factor.
 Pipeline
 --------
 
-The factor pipeline is described in its own section once its stage plan is
-fixed. It shares its multipliers over the 8 cycles of a group.
+The factor takes a group at most once every 8 cycles, the rate of tbr_qr,
+and shares its multipliers over those cycles. It is one fixed-latency
+pipeline that advances as a whole and stops only while its two-entry output
+FIFO is full and a result is due. ``o_grp_ready`` falls for 7 cycles after
+every group it takes.
+
+==============  ======  ===========================================================
+Part            Cycles  Work
+==============  ======  ===========================================================
+Front           4       Used entries, largest and smallest diagonal, t,
+                        normalization and the floor
+Step 0          15      12 updates on two lanes in 6 cycles
+Step 1          14      9 updates on two lanes in 5 cycles
+Step 2          12      5 updates on two lanes in 3 cycles
+Row scaling     20      P_i, e_i, RSQRT, V, b, q and W
+==============  ======  ===========================================================
+
+Each elimination step (``tbr_irc_step``) floors its pivot as the group
+arrives and keeps the entries its updates read in one of two banks. The two
+banks alternate between groups, so a group's unchanged rows are still in
+place when its last update leaves the lanes 9 cycles later. Update n of a
+step goes to lane n mod 2 in cycle n / 2. The order is row by row: covariance
+columns j+1 to i, then row transform columns 0 to j, then the row transform
+diagonal.
+
+A lane (``tbr_irc_lane``) computes one update in 8 stages: operand registers,
+24 partial products of 16 x 16 bits (each 31-bit operand split into a signed
+high half and a 15-bit low half), four stages of carry-save style sums that
+keep every add at 36 bits or fewer, and a last stage that shifts by s_j and
+clamps. The row scaling (``tbr_irc_scale``) keeps the transform in one of two
+banks while it forms the row scales, and reads it back only for V.
+
+The multipliers are 144 in the six lanes, 28 in the row scales, 40 in V, and
+40 each in the H and RE vector multipliers. The H multiplier is busy for
+MAX_LAYERS of every 8 cycles and the lanes for 3 to 6.
+
+The vector multiplier has five stages: 40 real products, complex terms, two
+adder levels and the rounding. One instance serves the REs at one a cycle and
+a second one the H columns, one column a cycle. A group's latency from the
+cycle it is taken to the cycle its record is first offered is 76 cycles in the
+large build and 74 in the small build, within the unit's share of 96 cycles
+of the latency budget. REs wait in the wait buffer (64 records) for their
+group's factor.
 
 Verification
 ------------
 
-The unit is covered by the top-level tests and by its own bench, which
-compares the whitened H, y and sigma squared with a floating-point whitening
-written independently in C, to the bound above.
+``make test-irc`` runs the unit bench (``dv/irc``) in both builds. It drives
+groups and REs with random gaps and output stalls, a reset in mid-traffic and
+traffic from the first cycle after it, and checks every group and RE against
+floating-point whitening written independently in C, to the bound of the
+precision section:
+
+* one interferer at 0 to 40 dB in 5 dB steps, at line rate and with irc=0
+  and irc=1 groups alternating,
+* two interferers, a rank-one covariance whose second pivot is zero, an all
+  zero covariance, an indefinite one, a noise of a few squared LSB and a plain
+  diagonal one,
+* covariance levels from 1 to 2^30 squared LSB, and samples from the group's
+  channel and noise or at random full scale down to 2^-15 of it.
+
+It also checks that q puts the largest part of W where the precision section
+says, that every pivot flag belongs to a group and is raised where the float
+factor shows a pivot far below the floor and not where it shows one far above,
+and that irc=0 groups, erased REs and degenerate groups pass unchanged. With
+``IRC_MODEL=1`` it compares every group, flag and RE bit for bit with the
+reference model's tbr_irc functions.
+

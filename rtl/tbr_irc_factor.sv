@@ -159,7 +159,9 @@ module tbr_irc_factor
         for (int j = 0; j < i; j++) begin
           work_r.a[i][j].re <= clamp_work(70'(normalize(
               64'($signed(off_2_r[off_index(2'(j), 2'(i))].re)), turn_r)));
-          work_r.a[i][j].im <= clamp_work(-70'(normalize(
+          // The clamp is symmetric, so negating after it gives the same
+          // value and keeps the negation to 31 bits.
+          work_r.a[i][j].im <= -clamp_work(70'(normalize(
               64'($signed(off_2_r[off_index(2'(j), 2'(i))].im)), turn_r)));
         end
       end

@@ -403,6 +403,8 @@ module tbr_irc_tb;
     end
   end
 
+  bit [31:0] first_seed;
+
   initial begin
     int n;
     int kind;
@@ -413,6 +415,7 @@ module tbr_irc_tb;
     end
     if ($value$plusargs("seed=%d", n)) seed = 32'(n);
     if (seed == 0) seed = 1;
+    first_seed = seed;
     if ($value$plusargs("model=%d", n)) model_check = (n != 0);
     tbr_irc_seed(int'(seed));
     repeat (4) @(posedge clk);
@@ -465,7 +468,7 @@ module tbr_irc_tb;
     drain(20000);
 
     // REPORT
-    $display("tbr_irc bench, %s build, seed %0d", (SMALL != 0) ? "small" : "large", seed);
+    $display("tbr_irc bench, %s build, seed %0d", (SMALL != 0) ? "small" : "large", first_seed);
     $display("groups %0d, bound applied %0d, q checked %0d, REs %0d (bound applied %0d)",
              groups_checked, bound_checked, q_checked, res_checked, res_bound_checked);
     for (int i = 0; i < INR_STEPS; i++) begin

@@ -38,7 +38,7 @@ test-irc: $(BUILD)/irc/large/Vtbr_irc_tb $(BUILD)/irc/small/Vtbr_irc_tb
 	  log=$(BUILD)/irc/$$b-$$s.log; \
 	  $(BUILD)/irc/$$b/Vtbr_irc_tb +verilator+rand+reset+2 +seed=$$s +model=$(IRC_MODEL) \
 	    > $$log 2>&1; \
-	  rc=$$?; grep -v "^ \|^ERROR\|^- " $$log | tail -8; grep "^  INR" $$log; \
+	  rc=$$?; grep -A10 "^tbr_irc bench" $$log; grep -v "^ \|^ERROR\|^- " $$log | tail -6; \
 	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || status=1; \
 	done; done; exit $$status
 

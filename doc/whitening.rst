@@ -333,6 +333,6 @@ Group latency, taken to offered                76 cycles        74 cycles
 RE output at line rate (4 REs every 8 cycles)  0.501 RE/cycle   0.501 RE/cycle
 Worst whitened H error, against its bound      0.49             0.49
 Worst whitened y error, against its bound      0.49             0.48
-Largest W part implied by q                    16386 to 32768   16386 to 32768
+Largest W part implied by q                    16402 to 32768   16386 to 32768
 =============================================  ===============  ===============
 

@@ -32,14 +32,11 @@ module tbr_irc_lane
     logic [29:0]        ll;
   } partial_t;
 
-  // Control carried beside the arithmetic
-  typedef struct packed {
-    op_t                op;
-    logic [PIVOT_SHIFT_W-1:0] shift;
-  } carry_t;
+  localparam int SHIFT_STAGE = 6;  // the shift is used after this stage
 
-  logic   [STAGES-1:0] valid_r;
-  carry_t              carry_r [STAGES];
+  logic [       STAGES-1:0] valid_r;
+  op_t                      op_r    [STAGES];
+  logic [PIVOT_SHIFT_W-1:0] shift_r [SHIFT_STAGE+1];
 
   function automatic partial_t partials(input work_s_t u, input work_s_t v);
     partial_t p;
@@ -180,8 +177,8 @@ module tbr_irc_lane
 
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
-      value_r.re <= clamp_work(70'(total_r[0] >>> carry_r[6].shift));
-      value_r.im <= clamp_work(70'(total_r[1] >>> carry_r[6].shift));
+      value_r.re <= clamp_work(70'(total_r[0] >>> shift_r[SHIFT_STAGE]));
+      value_r.im <= clamp_work(70'(total_r[1] >>> shift_r[SHIFT_STAGE]));
     end
   end
 
@@ -196,15 +193,19 @@ module tbr_irc_lane
 
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
-      carry_r[0] <= '{op: i_op, shift: i_shift};
+      op_r[0]    <= i_op;
+      shift_r[0] <= i_shift;
       for (int stage = 1; stage < STAGES; stage++) begin
-        carry_r[stage] <= carry_r[stage-1];
+        op_r[stage] <= op_r[stage-1];
+      end
+      for (int stage = 1; stage <= SHIFT_STAGE; stage++) begin
+        shift_r[stage] <= shift_r[stage-1];
       end
     end
   end
 
   assign o_valid = valid_r[STAGES-1];
-  assign o_op    = carry_r[STAGES-1].op;
+  assign o_op    = op_r[STAGES-1];
   assign o_value = value_r;
 
   // ASSERTIONS

@@ -14,6 +14,8 @@ module tbr_irc_scale
 
   localparam int STAGES = 20;
   localparam int READ_STAGE = 12;  // the transform bank is read after this stage
+  localparam int ALIGN_STAGE = 14;  // last reader of the row exponents
+  localparam int EXPONENT_STAGE = 16;  // last reader of the smallest exponent
   localparam int LOW_W = 15;
   localparam int DIAG_W = E_ONE_BITS + 1;
   localparam int R_W = 16;
@@ -21,9 +23,9 @@ module tbr_irc_scale
 
   typedef logic signed [V_W-1:0] v_t;
 
-  logic [STAGES-1:0] valid_r;
-  side_t             side_r  [STAGES];
-  logic [STAGES-1:0] slot_pipe_r;
+  logic [STAGES-1:0]   valid_r;
+  side_t               side_r      [STAGES-1];
+  logic [READ_STAGE:0] slot_pipe_r;
 
   // STAGE 0: LAST PIVOT AND TRANSFORM BANK
   // The transform is only needed once the row scales are known, so it waits
@@ -152,8 +154,8 @@ module tbr_irc_scale
   // STAGE 6: MANTISSA AND SMALLEST EXPONENT
   // e_i is at least 8, so the mantissa is always a right shift of P_i.
   logic [MAX_RX-1:0][     R_W-1:0] mantissa_r;
-  logic [MAX_RX-1:0][ROW_EXP_W-1:0] row_exp_r   [STAGES];
-  logic [ROW_EXP_W-1:0]             exp_min_r   [STAGES];
+  logic [MAX_RX-1:0][ROW_EXP_W-1:0] row_exp_r   [6:ALIGN_STAGE];
+  logic [ROW_EXP_W-1:0]             exp_min_r   [6:EXPONENT_STAGE];
   logic [ROW_EXP_W-1:0]             exp_min;
 
   always_comb begin
@@ -172,8 +174,10 @@ module tbr_irc_scale
       end
       row_exp_r[6] <= row_exp_5_r;
       exp_min_r[6] <= exp_min;
-      for (int stage = 7; stage < STAGES; stage++) begin
+      for (int stage = 7; stage <= ALIGN_STAGE; stage++) begin
         row_exp_r[stage] <= row_exp_r[stage-1];
+      end
+      for (int stage = 7; stage <= EXPONENT_STAGE; stage++) begin
         exp_min_r[stage] <= exp_min_r[stage-1];
       end
     end
@@ -397,8 +401,10 @@ module tbr_irc_scale
     if (i_enable) begin
       side_r[0]      <= side_in;
       slot_pipe_r[0] <= fill_slot_r;
-      for (int stage = 1; stage < STAGES; stage++) begin
-        side_r[stage]      <= side_r[stage-1];
+      for (int stage = 1; stage < STAGES - 1; stage++) begin
+        side_r[stage] <= side_r[stage-1];
+      end
+      for (int stage = 1; stage <= READ_STAGE; stage++) begin
         slot_pipe_r[stage] <= slot_pipe_r[stage-1];
       end
     end

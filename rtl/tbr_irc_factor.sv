@@ -23,12 +23,12 @@ module tbr_irc_factor
   // The whole factor advances together and stops only when its output FIFO
   // is full and a result is due. Groups are taken at least 8 advancing
   // cycles apart, which the shared lanes of each step rely on.
-  logic                    advance;
-  logic                    fifo_ready;
-  logic                    scale_valid;
-  logic [             2:0] gap_r;
-  logic                    take;
-  logic [       FRONT-1:0] front_valid_r;
+  logic             advance;
+  logic             fifo_ready;
+  logic             scale_valid;
+  logic [      2:0] gap_r;
+  logic             take;
+  logic [FRONT-1:0] front_valid_r;
 
   assign advance = !scale_valid || fifo_ready;
   assign o_ready = i_rst_n && advance && (gap_r == '0);
@@ -49,17 +49,17 @@ module tbr_irc_factor
   end
 
   // FRONT 0: USED ENTRIES
-  side_t                           side_r      [FRONT];
-  logic     [MAX_RX-1:0][COV_W-1:0] diag_r;
-  cplx_cov_t [5:0]                  off_r;
+  side_t                             side_r [FRONT];
+  logic      [MAX_RX-1:0][COV_W-1:0] diag_r;
+  cplx_cov_t [       5:0]            off_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      side_r[0]            <= '0;
-      side_r[0].irc        <= i_grp.job.desc.irc;
-      side_r[0].rx         <= i_grp.job.desc.rx;
-      side_r[0].carrier    <= i_grp.job.carrier;
-      side_r[0].group_id   <= i_grp.group_id;
+      side_r[0]          <= '0;
+      side_r[0].irc      <= i_grp.job.desc.irc;
+      side_r[0].rx       <= i_grp.job.desc.rx;
+      side_r[0].carrier  <= i_grp.job.carrier;
+      side_r[0].group_id <= i_grp.group_id;
       for (int i = 0; i < MAX_RX; i++) begin
         diag_r[i] <= (RX_W'(i) < i_grp.job.desc.rx) ? i_grp.cov.diag[i] : '0;
       end
@@ -76,26 +76,33 @@ module tbr_irc_factor
   end
 
   // FRONT 1: LARGEST AND SMALLEST DIAGONAL
-  logic      [COV_W-1:0]            largest_r;
-  logic      [COV_W-1:0]            smallest_r;
+  logic      [ COV_W-1:0]            largest_r;
+  logic      [ COV_W-1:0]            smallest_r;
   logic      [MAX_RX-1:0][COV_W-1:0] diag_1_r;
-  cplx_cov_t [5:0]                  off_1_r;
-  logic      [COV_W-1:0]            largest;
-  logic      [COV_W-1:0]            smallest;
+  cplx_cov_t [       5:0]            off_1_r;
+  logic      [ COV_W-1:0]            largest;
+  logic      [ COV_W-1:0]            smallest;
+
+  // Pairs first, so the compares form a tree. Unused entries are zero, which
+  // leaves the largest alone, and count as all ones for the smallest.
+  function automatic logic [COV_W-1:0] larger(input logic [COV_W-1:0] a, input logic [COV_W-1:0] b);
+    return (b > a) ? b : a;
+  endfunction
+
+  function automatic logic [COV_W-1:0] smaller(input logic [COV_W-1:0] a,
+                                               input logic [COV_W-1:0] b);
+    return (b < a) ? b : a;
+  endfunction
+
+  logic [MAX_RX-1:0][COV_W-1:0] diag_or_top;
 
   always_comb begin
-    largest  = diag_r[0];
-    smallest = diag_r[0];
-    for (int i = 1; i < MAX_RX; i++) begin
-      if (RX_W'(i) < side_r[0].rx) begin
-        if (diag_r[i] > largest) begin
-          largest = diag_r[i];
-        end
-        if (diag_r[i] < smallest) begin
-          smallest = diag_r[i];
-        end
-      end
+    for (int i = 0; i < MAX_RX; i++) begin
+      diag_or_top[i] = (RX_W'(i) < side_r[0].rx) ? diag_r[i] : '1;
     end
+    largest = larger(larger(diag_r[0], diag_r[1]), larger(diag_r[2], diag_r[3]));
+    smallest =
+        smaller(smaller(diag_or_top[0], diag_or_top[1]), smaller(diag_or_top[2], diag_or_top[3]));
   end
 
   always_ff @(posedge i_clk) begin
@@ -108,12 +115,12 @@ module tbr_irc_factor
   end
 
   // FRONT 2: EXPONENT
-  logic signed [TURN_W-1:0]         turn;
-  logic      [COV_W-1:0]            smallest_2_r;
-  logic      [MAX_RX-1:0][COV_W-1:0] diag_2_r;
-  cplx_cov_t [5:0]                  off_2_r;
-  logic                             degenerate_r;
-  logic signed [TURN_W-1:0]         turn_r;
+  logic signed [TURN_W-1:0]            turn;
+  logic        [ COV_W-1:0]            smallest_2_r;
+  logic        [MAX_RX-1:0][COV_W-1:0] diag_2_r;
+  cplx_cov_t   [       5:0]            off_2_r;
+  logic                                degenerate_r;
+  logic signed [TURN_W-1:0]            turn_r;
 
   // t = floor((z - 28) / 2), with z the top bit of the largest diagonal
   always_comb begin
@@ -147,30 +154,33 @@ module tbr_irc_factor
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      work_r                 <= '0;
-      work_r.side            <= side_r[2];
+      work_r <= '0;
+      work_r.side <= side_r[2];
       work_r.side.degenerate <= degenerate_r;
-      work_r.side.turn       <= turn_r;
-      work_r.floor_level     <= PIVOT_W'(clamp_floor(
-          normalize(64'($signed({1'b0, smallest_2_r})), turn_r) >>> FLOOR_BITS));
+      work_r.side.turn <= turn_r;
+      work_r.floor_level <= PIVOT_W'(clamp_floor(
+          normalize(64'($signed({1'b0, smallest_2_r})), turn_r) >>> FLOOR_BITS
+      ));
       for (int i = 0; i < MAX_RX; i++) begin
         work_r.a[i][i].re <= WORK_W'(normalize(64'($signed({1'b0, diag_2_r[i]})), turn_r));
         work_r.e[i][i].re <= WORK_W'(1 << E_ONE_BITS);
         for (int j = 0; j < i; j++) begin
-          work_r.a[i][j].re <= clamp_work(70'(normalize(
-              64'($signed(off_2_r[off_index(2'(j), 2'(i))].re)), turn_r)));
+          work_r.a[i][j].re <= clamp_work(
+              70'(normalize(64'($signed(off_2_r[off_index(2'(j), 2'(i))].re)), turn_r))
+          );
           // The clamp is symmetric, so negating after it gives the same
           // value and keeps the negation to 31 bits.
-          work_r.a[i][j].im <= -clamp_work(70'(normalize(
-              64'($signed(off_2_r[off_index(2'(j), 2'(i))].im)), turn_r)));
+          work_r.a[i][j].im <= -clamp_work(
+              70'(normalize(64'($signed(off_2_r[off_index(2'(j), 2'(i))].im)), turn_r))
+          );
         end
       end
     end
   end
 
   // ELIMINATION
-  logic  step_valid [STEPS+1];
-  work_t step_work  [STEPS+1];
+  logic  step_valid[STEPS+1];
+  work_t step_work [STEPS+1];
 
   assign step_valid[0] = front_valid_r[FRONT-1];
   assign step_work[0]  = work_r;

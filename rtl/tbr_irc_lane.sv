@@ -3,19 +3,19 @@ module tbr_irc_lane
   import tbr_pkg::*;
   import tbr_irc_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_enable,
-    input  logic                  i_valid,
-    input  op_t                   i_op,
-    input  logic    [PIVOT_W-1:0] i_pivot,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_enable,
+    input  logic                        i_valid,
+    input  op_t                         i_op,
+    input  logic    [      PIVOT_W-1:0] i_pivot,
     input  logic    [PIVOT_SHIFT_W-1:0] i_shift,
-    input  work_c_t               i_x,
-    input  work_c_t               i_a,
-    input  work_c_t               i_b,
-    output logic                  o_valid,
-    output op_t                   o_op,
-    output work_c_t               o_value
+    input  work_c_t                     i_x,
+    input  work_c_t                     i_a,
+    input  work_c_t                     i_b,
+    output logic                        o_valid,
+    output op_t                         o_op,
+    output work_c_t                     o_value
 );
 
   localparam int STAGES = 8;
@@ -35,7 +35,7 @@ module tbr_irc_lane
   localparam int SHIFT_STAGE = 6;  // the shift is used after this stage
 
   logic [       STAGES-1:0] valid_r;
-  op_t                      op_r    [STAGES];
+  op_t                      op_r    [       STAGES];
   logic [PIVOT_SHIFT_W-1:0] shift_r [SHIFT_STAGE+1];
 
   function automatic partial_t partials(input work_s_t u, input work_s_t v);
@@ -86,22 +86,30 @@ module tbr_irc_lane
   end
 
   // STAGE 2: MIDDLE TERMS AND FIRST PAIRS
-  logic signed [32:0] mid_r       [2][PRODUCTS];
-  logic signed [33:0] high_pair_r [2];
-  logic signed [31:0] high_last_r [2];
-  logic signed [31:0] low_pair_r  [2];
-  logic        [29:0] low_last_r  [2];
+  logic signed [32:0] mid_r      [2] [PRODUCTS];
+  logic signed [33:0] high_pair_r[2];
+  logic signed [31:0] high_last_r[2];
+  logic signed [31:0] low_pair_r [2];
+  logic        [29:0] low_last_r [2];
 
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
       for (int part = 0; part < 2; part++) begin
         for (int n = 0; n < PRODUCTS; n++) begin
-          mid_r[part][n] <= 33'($signed(partial_r[part][n].hl)) + 33'($signed(partial_r[part][n].lh));
+          mid_r[part][n] <= 33'($signed(partial_r[part][n].hl)) +
+              33'($signed(partial_r[part][n].lh));
         end
-        high_pair_r[part] <= 34'($signed(partial_r[part][0].hh)) - 34'($signed(partial_r[part][1].hh));
+        high_pair_r[part] <= 34'($signed(
+            partial_r[part][0].hh
+        )) - 34'($signed(
+            partial_r[part][1].hh
+        ));
         high_last_r[part] <= $signed(partial_r[part][2].hh);
-        low_pair_r[part] <= 32'($signed({1'b0, partial_r[part][0].ll})) -
-            32'($signed({1'b0, partial_r[part][1].ll}));
+        low_pair_r[part] <= 32'($signed(
+            {1'b0, partial_r[part][0].ll}
+        )) - 32'($signed(
+            {1'b0, partial_r[part][1].ll}
+        ));
         low_last_r[part] <= partial_r[part][2].ll;
       end
     end
@@ -110,17 +118,17 @@ module tbr_irc_lane
   // STAGE 3: HIGH AND LOW SUMS
   // The third product is added for the real part and subtracted for the
   // imaginary part.
-  logic signed [34:0] high_r     [2];
-  logic signed [32:0] low_r      [2];
-  logic signed [33:0] mid_pair_r [2];
-  logic signed [32:0] mid_last_r [2];
+  logic signed [34:0] high_r    [2];
+  logic signed [32:0] low_r     [2];
+  logic signed [33:0] mid_pair_r[2];
+  logic signed [32:0] mid_last_r[2];
 
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
       high_r[0] <= 35'(high_pair_r[0]) + 35'(high_last_r[0]);
       high_r[1] <= 35'(high_pair_r[1]) - 35'(high_last_r[1]);
-      low_r[0] <= 33'(low_pair_r[0]) + 33'($signed({1'b0, low_last_r[0]}));
-      low_r[1] <= 33'(low_pair_r[1]) - 33'($signed({1'b0, low_last_r[1]}));
+      low_r[0]  <= 33'(low_pair_r[0]) + 33'($signed({1'b0, low_last_r[0]}));
+      low_r[1]  <= 33'(low_pair_r[1]) - 33'($signed({1'b0, low_last_r[1]}));
       for (int part = 0; part < 2; part++) begin
         mid_pair_r[part] <= 34'(mid_r[part][0]) - 34'(mid_r[part][1]);
         mid_last_r[part] <= mid_r[part][2];
@@ -129,23 +137,23 @@ module tbr_irc_lane
   end
 
   // STAGE 4: MIDDLE SUM
-  logic signed [34:0] high_4_r  [2];
-  logic signed [32:0] low_4_r   [2];
-  logic signed [34:0] mid_sum_r [2];
+  logic signed [34:0] high_4_r [2];
+  logic signed [32:0] low_4_r  [2];
+  logic signed [34:0] mid_sum_r[2];
 
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
       high_4_r <= high_r;
-      low_4_r  <= low_r;
+      low_4_r <= low_r;
       mid_sum_r[0] <= 35'(mid_pair_r[0]) + 35'(mid_last_r[0]);
       mid_sum_r[1] <= 35'(mid_pair_r[1]) - 35'(mid_last_r[1]);
     end
   end
 
   // STAGE 5: LOW CARRY INTO THE MIDDLE
-  logic signed [     34:0] high_5_r     [2];
-  logic signed [     35:0] mid_carry_r  [2];
-  logic        [LOW_W-1:0] low_bits_5_r [2];
+  logic signed [     34:0] high_5_r    [2];
+  logic signed [     35:0] mid_carry_r [2];
+  logic        [LOW_W-1:0] low_bits_5_r[2];
 
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
@@ -163,11 +171,13 @@ module tbr_irc_lane
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
       for (int part = 0; part < 2; part++) begin
-        total_r[part] <= $signed({
-          36'(high_5_r[part]) + 36'(mid_carry_r[part] >>> LOW_W),
-          mid_carry_r[part][LOW_W-1:0],
-          low_bits_5_r[part]
-        });
+        total_r[part] <= $signed(
+            {
+              36'(high_5_r[part]) + 36'(mid_carry_r[part] >>> LOW_W),
+              mid_carry_r[part][LOW_W-1:0],
+              low_bits_5_r[part]
+            }
+        );
       end
     end
   end

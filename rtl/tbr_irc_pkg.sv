@@ -47,28 +47,28 @@ package tbr_irc_pkg;
 
   // Group identity and flags carried through the factor pipeline
   typedef struct packed {
-    logic                  irc;
-    logic                  degenerate;
-    logic                  floored;
-    logic [RX_W-1:0]       rx;
-    logic [CAR_IDX_W-1:0]  carrier;
-    logic [GROUP_ID_W-1:0] group_id;
-    logic signed [TURN_W-1:0] turn;  // t
+    logic                     irc;
+    logic                     degenerate;
+    logic                     floored;
+    logic [RX_W-1:0]          rx;
+    logic [CAR_IDX_W-1:0]     carrier;
+    logic [GROUP_ID_W-1:0]    group_id;
+    logic signed [TURN_W-1:0] turn;        // t
   } side_t;
 
   // Working set of the elimination, a[i][k] and e[i][k] with k <= i
   typedef struct packed {
-    side_t                                side;
-    logic [PIVOT_W-1:0]                   floor_level;  // phi
-    logic [MAX_RX-1:0][PIVOT_W-1:0]       pivot;
-    work_c_t [MAX_RX-1:0][MAX_RX-1:0]     a;
-    work_c_t [MAX_RX-1:0][MAX_RX-1:0]     e;
+    side_t                            side;
+    logic [PIVOT_W-1:0]               floor_level;  // phi
+    logic [MAX_RX-1:0][PIVOT_W-1:0]   pivot;
+    work_c_t [MAX_RX-1:0][MAX_RX-1:0] a;
+    work_c_t [MAX_RX-1:0][MAX_RX-1:0] e;
   } work_t;
 
   // One update of the elimination
   typedef struct packed {
     logic       valid;
-    logic       to_e;     // row transform entry, else covariance entry
+    logic       to_e;    // row transform entry, else covariance entry
     logic [1:0] row;
     logic [1:0] column;
   } op_t;
@@ -87,13 +87,20 @@ package tbr_irc_pkg;
     endcase
   endfunction
 
+  // Halving search, so the depth grows with the log of the width
   function automatic int bit_length(input logic [63:0] value);
-    int length;
+    logic [63:0] rest;
+    int          length;
+    rest   = value;
     length = 0;
-    for (int b = 0; b < 64; b++) begin
-      if (value[b]) begin
-        length = b + 1;
+    for (int half = 32; half >= 1; half = half / 2) begin
+      if ((rest >> half) != '0) begin
+        length += half;
+        rest = rest >> half;
       end
+    end
+    if (rest[0]) begin
+      length += 1;
     end
     return length;
   endfunction

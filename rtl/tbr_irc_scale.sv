@@ -23,24 +23,23 @@ module tbr_irc_scale
 
   typedef logic signed [V_W-1:0] v_t;
 
-  logic [STAGES-1:0]   valid_r;
-  side_t               side_r      [STAGES-1];
-  logic [READ_STAGE:0] slot_pipe_r;
+  logic    [  STAGES-1:0]              valid_r;
+  side_t                               side_r      [STAGES-1];
+  logic    [READ_STAGE:0]              slot_pipe_r;
 
   // STAGE 0: LAST PIVOT AND TRANSFORM BANK
   // The transform is only needed once the row scales are known, so it waits
   // in one of two banks instead of travelling with the group.
-  logic [MAX_RX-1:0][PIVOT_W-1:0] pivot_r;
-  logic [MAX_RX-1:0][ DIAG_W-1:0] e_diag_r;
-  work_c_t [MAX_RX-1:0][MAX_RX-1:0] bank_r [2];
-  logic                             fill_slot_r;
-  logic                             last_low;
-  logic [PIVOT_W-1:0]               last_pivot;
-  side_t                            side_in;
+  logic    [  MAX_RX-1:0][PIVOT_W-1:0] pivot_r;
+  logic    [  MAX_RX-1:0][ DIAG_W-1:0] e_diag_r;
+  work_c_t [  MAX_RX-1:0][ MAX_RX-1:0] bank_r      [       2];
+  logic                                fill_slot_r;
+  logic                                last_low;
+  logic    [ PIVOT_W-1:0]              last_pivot;
+  side_t                               side_in;
 
   always_comb begin
-    last_low = ($signed(i_work.a[MAX_RX-1][MAX_RX-1].re) <
-        work_s_t'({1'b0, i_work.floor_level}));
+    last_low = ($signed(i_work.a[MAX_RX-1][MAX_RX-1].re) < work_s_t'({1'b0, i_work.floor_level}));
     last_pivot = last_low ? i_work.floor_level : PIVOT_W'(i_work.a[MAX_RX-1][MAX_RX-1].re);
     side_in = i_work.side;
     side_in.floored = i_work.side.floored || (last_low && (RX_W'(MAX_RX - 1) < i_work.side.rx));
@@ -109,9 +108,9 @@ module tbr_irc_scale
   end
 
   // STAGE 3: LOW CARRY
-  logic [MAX_RX-1:0][      31:0] scale_mid_3_r;
+  logic [MAX_RX-1:0][     31:0] scale_mid_3_r;
   logic [MAX_RX-1:0][LOW_W-1:0] scale_low_3_r;
-  logic [MAX_RX-1:0][      29:0] scale_hh_3_r;
+  logic [MAX_RX-1:0][     29:0] scale_hh_3_r;
 
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
@@ -153,10 +152,10 @@ module tbr_irc_scale
 
   // STAGE 6: MANTISSA AND SMALLEST EXPONENT
   // e_i is at least 8, so the mantissa is always a right shift of P_i.
-  logic [MAX_RX-1:0][     R_W-1:0] mantissa_r;
-  logic [MAX_RX-1:0][ROW_EXP_W-1:0] row_exp_r   [6:ALIGN_STAGE];
-  logic [ROW_EXP_W-1:0]             exp_min_r   [6:EXPONENT_STAGE];
-  logic [ROW_EXP_W-1:0]             exp_min;
+  logic [   MAX_RX-1:0][      R_W-1:0] mantissa_r;
+  logic [   MAX_RX-1:0][ROW_EXP_W-1:0] row_exp_r  [   6:ALIGN_STAGE];
+  logic [ROW_EXP_W-1:0]                exp_min_r  [6:EXPONENT_STAGE];
+  logic [ROW_EXP_W-1:0]                exp_min;
 
   always_comb begin
     exp_min = row_exp_5_r[0];
@@ -228,9 +227,9 @@ module tbr_irc_scale
   end
 
   // STAGE 13: PARTIAL PRODUCTS OF E_ik r_i
-  work_c_t [MAX_RX-1:0][MAX_RX-1:0] read_bank;
-  logic signed [31:0] v_high_r [MAX_RX][MAX_RX][2];
-  logic        [30:0] v_low_r  [MAX_RX][MAX_RX][2];
+  work_c_t     [MAX_RX-1:0][MAX_RX-1:0] read_bank;
+  logic signed [      31:0]             v_high_r  [MAX_RX][MAX_RX][2];
+  logic        [      30:0]             v_low_r   [MAX_RX][MAX_RX][2];
 
   assign read_bank = bank_r[slot_pipe_r[READ_STAGE]];
 
@@ -243,10 +242,14 @@ module tbr_irc_scale
       for (int i = 0; i < MAX_RX; i++) begin
         for (int k = 0; k <= i; k++) begin
           for (int part = 0; part < 2; part++) begin
-            v_high_r[i][k][part] <= 32'($signed(part_of(read_bank[i][k], part) >>> LOW_W)) *
-                32'($signed({1'b0, row_scale_r[i]}));
-            v_low_r[i][k][part] <= 31'(part_of(read_bank[i][k], part) & work_s_t'(16'h7FFF)) *
-                31'(row_scale_r[i]);
+            v_high_r[i][k][part] <= 32'($signed(
+                part_of(read_bank[i][k], part) >>> LOW_W
+            )) * 32'($signed(
+                {1'b0, row_scale_r[i]}
+            ));
+            v_low_r[i][k][part] <= 31'(part_of(
+                read_bank[i][k], part
+            ) & work_s_t'(16'h7FFF)) * 31'(row_scale_r[i]);
           end
         end
       end
@@ -261,10 +264,12 @@ module tbr_irc_scale
       for (int i = 0; i < MAX_RX; i++) begin
         for (int k = 0; k <= i; k++) begin
           for (int part = 0; part < 2; part++) begin
-            v_full_r[i][k][part] <= $signed({
-              32'(v_high_r[i][k][part]) + 32'(v_low_r[i][k][part] >> LOW_W),
-              v_low_r[i][k][part][LOW_W-1:0]
-            });
+            v_full_r[i][k][part] <= $signed(
+                {
+                  32'(v_high_r[i][k][part]) + 32'(v_low_r[i][k][part] >> LOW_W),
+                  v_low_r[i][k][part][LOW_W-1:0]
+                }
+            );
           end
         end
       end
@@ -279,8 +284,7 @@ module tbr_irc_scale
       for (int i = 0; i < MAX_RX; i++) begin
         for (int k = 0; k <= i; k++) begin
           for (int part = 0; part < 2; part++) begin
-            v_aligned_r[i][k][part] <= v_full_r[i][k][part] >>>
-                (row_exp_r[14][i] - exp_min_r[14]);
+            v_aligned_r[i][k][part] <= v_full_r[i][k][part] >>> (row_exp_r[14][i] - exp_min_r[14]);
           end
         end
       end
@@ -288,9 +292,9 @@ module tbr_irc_scale
   end
 
   // STAGE 16: MAGNITUDE OF THE LARGEST PART
-  v_t               v_16_r   [MAX_RX][MAX_RX][2];
-  logic [V_W-1:0]   mag_or_r;
-  logic [V_W-1:0]   mag_or;
+  v_t             v_16_r   [MAX_RX][MAX_RX][2];
+  logic [V_W-1:0] mag_or_r;
+  logic [V_W-1:0] mag_or;
 
   always_comb begin
     mag_or = '0;
@@ -314,22 +318,25 @@ module tbr_irc_scale
   end
 
   // STAGE 17: GROUP EXPONENT
-  v_t                      v_17_r   [MAX_RX][MAX_RX][2];
-  logic [5:0]              length_r;
-  logic signed [7:0]       q_r;
+  v_t                v_17_r   [MAX_RX][MAX_RX][2];
+  logic        [5:0] length_r;
+  logic signed [7:0] q_r;
 
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
-      v_17_r   <= v_16_r;
+      v_17_r <= v_16_r;
       length_r <= 6'(bit_length(64'(mag_or_r)));
-      q_r <= 8'($signed(side_r[16].turn)) + 8'(Q_OFFSET) + 8'(exp_min_r[16]) -
-          8'(bit_length(64'(mag_or_r)));
+      q_r <= 8'($signed(
+          side_r[16].turn
+      )) + 8'(Q_OFFSET) + 8'(exp_min_r[16]) - 8'(bit_length(
+          64'(mag_or_r)
+      ));
     end
   end
 
   // STAGE 18: SHIFT TO ONE BIT ABOVE THE ROUNDING
   logic signed [T_W-1:0] t_r[MAX_RX][MAX_RX][2];
-  logic [SIGMA2_W-1:0]   sigma2_r;
+  logic [SIGMA2_W-1:0] sigma2_r;
 
   always_ff @(posedge i_clk) begin
     if (i_enable) begin

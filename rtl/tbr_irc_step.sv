@@ -40,8 +40,8 @@ module tbr_irc_step
   // PIVOT
   // The pivot is floored as the group is taken, so the lanes see it from
   // their first update.
-  logic [PIVOT_W-1:0] pivot_in;
-  logic               pivot_low;
+  logic [      PIVOT_W-1:0] pivot_in;
+  logic                     pivot_low;
   logic [PIVOT_SHIFT_W-1:0] shift_in;
 
   always_comb begin
@@ -53,14 +53,14 @@ module tbr_irc_step
   // GROUP BANKS
   // Two banks alternate between groups, so a group's carried values are
   // still in place when its last update leaves the lanes.
-  work_t                  bank_r       [2];
-  logic   [PIVOT_SHIFT_W-1:0]   shift_r      [2];
-  logic                   fill_slot_r;
-  logic                   issue_slot_r;
-  logic   [COUNT_W-1:0]   issue_count_r;
-  logic                   issuing;
-  logic   [LATENCY-1:0]   start_r;
-  logic   [LATENCY-1:0]   slot_pipe_r;
+  work_t                     bank_r        [2];
+  logic  [PIVOT_SHIFT_W-1:0] shift_r       [2];
+  logic                      fill_slot_r;
+  logic                      issue_slot_r;
+  logic  [      COUNT_W-1:0] issue_count_r;
+  logic                      issuing;
+  logic  [      LATENCY-1:0] start_r;
+  logic  [      LATENCY-1:0] slot_pipe_r;
 
   assign issuing = (issue_count_r != '0);
 
@@ -114,11 +114,11 @@ module tbr_irc_step
 
   // ISSUE
   // Update n goes to lane n mod 2 in cycle n / 2 of the group.
-  logic [COUNT_W-1:0] issue_index;
-  op_t                lane_op     [LANES];
-  work_c_t            lane_x      [LANES];
-  work_c_t            lane_a      [LANES];
-  work_c_t            lane_b      [LANES];
+  logic    [COUNT_W-1:0] issue_index;
+  op_t                   lane_op     [LANES];
+  work_c_t               lane_x      [LANES];
+  work_c_t               lane_a      [LANES];
+  work_c_t               lane_b      [LANES];
 
   assign issue_index = COUNT_W'(CYCLES) - issue_count_r;
 
@@ -152,25 +152,25 @@ module tbr_irc_step
   end
 
   // LANES
-  logic    result_valid [LANES];
-  op_t     result_op    [LANES];
-  work_c_t result_value [LANES];
+  logic    result_valid[LANES];
+  op_t     result_op   [LANES];
+  work_c_t result_value[LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     tbr_irc_lane u_lane (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
         .i_enable(i_enable),
-        .i_valid(lane_op[lane].valid),
-        .i_op   (lane_op[lane]),
-        .i_pivot(bank_r[issue_slot_r].pivot[STEP]),
-        .i_shift(shift_r[issue_slot_r]),
-        .i_x    (lane_x[lane]),
-        .i_a    (lane_a[lane]),
-        .i_b    (lane_b[lane]),
-        .o_valid(result_valid[lane]),
-        .o_op   (result_op[lane]),
-        .o_value(result_value[lane])
+        .i_valid (lane_op[lane].valid),
+        .i_op    (lane_op[lane]),
+        .i_pivot (bank_r[issue_slot_r].pivot[STEP]),
+        .i_shift (shift_r[issue_slot_r]),
+        .i_x     (lane_x[lane]),
+        .i_a     (lane_a[lane]),
+        .i_b     (lane_b[lane]),
+        .o_valid (result_valid[lane]),
+        .o_op    (result_op[lane]),
+        .o_value (result_value[lane])
     );
   end
 

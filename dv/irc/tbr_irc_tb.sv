@@ -74,19 +74,19 @@ module tbr_irc_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT
-  logic                    grp_valid = 1'b0;
-  logic                    grp_ready;
-  grp_rec_t                grp;
-  logic                    re_valid = 1'b0;
-  logic                    re_ready;
-  re_rec_t                 re;
-  logic                    out_grp_valid;
-  logic                    out_grp_ready = 1'b1;
-  grp_rec_t                out_grp;
-  logic                    out_re_valid;
-  logic                    out_re_ready = 1'b1;
-  re_rec_t                 out_re;
-  logic [NUM_CARRIERS-1:0] pivot_flag;
+  logic                        grp_valid = 1'b0;
+  logic                        grp_ready;
+  grp_rec_t                    grp;
+  logic                        re_valid = 1'b0;
+  logic                        re_ready;
+  re_rec_t                     re;
+  logic                        out_grp_valid;
+  logic                        out_grp_ready = 1'b1;
+  grp_rec_t                    out_grp;
+  logic                        out_re_valid;
+  logic                        out_re_ready = 1'b1;
+  re_rec_t                     out_re;
+  logic     [NUM_CARRIERS-1:0] pivot_flag;
 
   tbr_irc u_irc (
       .i_clk       (clk),
@@ -131,30 +131,30 @@ module tbr_irc_tb;
     bit [GRP_W-1:0] grp;
   } re_expect_t;
 
-  grp_expect_t    grp_expected[$];
-  re_expect_t     re_expected[$];
-  bit             group_flags[$];  // pivot flag of each group, in combine order
-  bit             model_check = 1'b0;
-  int             errors = 0;
-  int             groups_checked = 0;
-  int             bound_checked = 0;
-  int             q_checked = 0;
-  int             res_checked = 0;
-  int             res_bound_checked = 0;
-  int             flags_seen = 0;
-  int             flags_expected = 0;
-  int             model_mismatches = 0;
-  real            worst_ratio[INR_STEPS];
-  real            worst_abs[INR_STEPS];
-  real            worst_re_ratio = 0.0;
-  real            q_low = 1.0e9;
-  real            q_high = 0.0;
-  int             latency_min = 1 << 30;
-  int             latency_max = 0;
-  bit             latency_phase = 1'b0;
-  bit             grp_pending = 1'b0;
-  longint         grp_offered = 0;
-  int             inr_of_group[$];
+  grp_expect_t grp_expected[$];
+  re_expect_t re_expected[$];
+  bit group_flags[$];  // pivot flag of each group, in combine order
+  bit model_check = 1'b0;
+  int errors = 0;
+  int groups_checked = 0;
+  int bound_checked = 0;
+  int q_checked = 0;
+  int res_checked = 0;
+  int res_bound_checked = 0;
+  int flags_seen = 0;
+  int flags_expected = 0;
+  int model_mismatches = 0;
+  real worst_ratio[INR_STEPS];
+  real worst_abs[INR_STEPS];
+  real worst_re_ratio = 0.0;
+  real q_low = 1.0e9;
+  real q_high = 0.0;
+  int latency_min = 1 << 30;
+  int latency_max = 0;
+  bit latency_phase = 1'b0;
+  bit grp_pending = 1'b0;
+  longint grp_offered = 0;
+  int inr_of_group[$];
 
   // The flag of a group pulses in the cycle after the group is combined, which
   // can be the cycle its record leaves, so both are handled in one process.
@@ -282,8 +282,8 @@ module tbr_irc_tb;
   end
 
   // DRIVERS
-  grp_rec_t group_queue[$];
-  re_rec_t  re_queue[$];
+  grp_rec_t group_queue              [$];
+  re_rec_t  re_queue                 [$];
   int       input_gap_percent = 0;
   int       output_stall_percent = 0;
   bit       in_reset_phase = 1'b1;
@@ -406,12 +406,12 @@ module tbr_irc_tb;
   bit [31:0] first_seed;
 
   initial begin
-    int n;
-    int kind;
+    int  n;
+    int  kind;
     real rate;
     for (int i = 0; i < INR_STEPS; i++) begin
       worst_ratio[i] = 0.0;
-      worst_abs[i] = 0.0;
+      worst_abs[i]   = 0.0;
     end
     if ($value$plusargs("seed=%d", n)) seed = 32'(n);
     if (seed == 0) seed = 1;
@@ -434,8 +434,8 @@ module tbr_irc_tb;
 
     // Alternating irc=0 and irc=1 groups, interferers of every level
     for (int i = 0; i < 400; i++) begin
-      add_group((i % 7 == 3) ? KIND_TWO_INTERFERERS : KIND_INTERFERER, i % 2,
-                (i / 2) % INR_STEPS, uniform(1, 6), 0);
+      add_group((i % 7 == 3) ? KIND_TWO_INTERFERERS : KIND_INTERFERER, i % 2, (i / 2) % INR_STEPS,
+                uniform(1, 6), 0);
     end
     drain(40000);
 
@@ -444,8 +444,8 @@ module tbr_irc_tb;
     output_stall_percent = 30;
     for (int i = 0; i < 600; i++) begin
       kind = uniform(0, 6);
-      add_group(kind_e'(kind), (uniform(0, 4) == 0) ? 0 : 1, uniform(0, INR_STEPS - 1),
-                uniform(1, 8), 20);
+      add_group(kind_e'(kind), (uniform(0, 4) == 0) ? 0 : 1, uniform(0, INR_STEPS - 1), uniform(1, 8
+                ), 20);
     end
     drain(80000);
     input_gap_percent = 0;
@@ -478,8 +478,8 @@ module tbr_irc_tb;
     $display("worst y error %0.3f of its bound", worst_re_ratio);
     $display("largest W part implied by q: %0.1f to %0.1f", q_low, q_high);
     $display("pivot flags %0d (%0d required)", flags_seen, flags_expected);
-    $display("group latency %0d to %0d cycles, line-rate RE output %0.3f per cycle",
-             latency_min, latency_max, rate);
+    $display("group latency %0d to %0d cycles, line-rate RE output %0.3f per cycle", latency_min,
+             latency_max, rate);
     $display("model comparison %s, %0d mismatches", model_check ? "on" : "off", model_mismatches);
     if (latency_max > LATENCY_LIMIT) begin
       $display("ERROR: group latency %0d over %0d cycles", latency_max, LATENCY_LIMIT);

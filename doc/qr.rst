@@ -82,20 +82,21 @@ PAM symbol s is received as R s plus noise of unit complex variance.
 Per-QAM constants
 ~~~~~~~~~~~~~~~~~
 
-The job's ``qam`` field selects three constants. CM is round(2^16 c_M),
-MC is ``(CM + 8) >> 4`` (c_M in internal units) and RTH is
-round(128 c_M), the rank threshold of r/sigma = 2 in Q9.6. Any qam value
-other than 2, 4, 6 or 8 uses the 1024-QAM row.
+The job's ``qam`` field selects four constants. CM is round(2^16 c_M),
+MC is ``(CM + 8) >> 4`` (c_M in internal units), RTH is round(96 c_M), the
+strict rank threshold of r/sigma = 1.5 in Q9.6, and LTH is
+round(8 log2(4096 c_M^2) + 10), the offset of the loose rank test. Any qam
+value other than 2, 4, 6 or 8 uses the 1024-QAM row.
 
-=====  ===========  =====  ====  ===
-qam    c_M          CM     MC    RTH
-=====  ===========  =====  ====  ===
-2      1/sqrt(2)    46341  2896  91
-4      1/sqrt(10)   20724  1295  40
-6      1/sqrt(42)   10112  632   20
-8      1/sqrt(170)  5026   314   10
-10     1/sqrt(682)  2510   157   5
-=====  ===========  =====  ====  ===
+=====  ===========  =====  ====  ===  ===
+qam    c_M          CM     MC    RTH  LTH
+=====  ===========  =====  ====  ===  ===
+2      1/sqrt(2)    46341  2896  68   98
+4      1/sqrt(10)   20724  1295  30   79
+6      1/sqrt(42)   10112  632   15   63
+8      1/sqrt(170)  5026   314   7    47
+10     1/sqrt(682)  2510   157   4    31
+=====  ===========  =====  ====  ===  ===
 
 Decomposition
 -------------
@@ -225,16 +226,56 @@ parts separately, removes it. The fields of the output record are:
 * ``g[k][r] = fix(sv[ML + r][k], k)`` for k < L and r < X, else 0, with the
   group shift inserted as given below.
 * ``perm[k]`` as chosen by the pivot rule.
-* ``rank[k] = 1`` when k < L and ``r_diag[k] < RTH``, else 0. This flags a
-  layer whose post-detection SNR r_kk^2 / sigma^2 is below about 4. Note that
-  the augmented matrix keeps r_kk above sigma even for a column spanned by
-  the others, where r/sigma is sqrt(1 + |a|^2) for the combining weights a.
-  A lower threshold therefore misses most rank-2 channels, and even this one
-  misses those with large weights.
+* ``rank[k]`` as given under Rank flags below.
 * ``job`` and ``group_id`` are copied from the input record.
 
 A scaled R entry larger than 512 lattice units saturates. This happens only
 at a signal-to-noise ratio so high that the search outcome does not change.
+
+Rank flags
+~~~~~~~~~~
+
+A layer is flagged when its diagonal is small against the noise alone, or
+when it is small against the geometric mean of the noise and its own column
+while another layer of the group is small in the same way. Both tests read
+the R of the output record, after the gain removal and saturation above.
+For every sorted position k < L:
+
+* ``a[k] = r_diag[k]^2``, an exact unsigned integer below 2^31.
+* ``n[k] = a[k] + sum over i < k of (re(r_off[i][k])^2 + im(r_off[i][k])^2)``,
+  exact and below 2^33. It is the energy of the augmented column ``perm[k]``
+  in Q9.6 squared, because the rotations leave a column's norm unchanged.
+* ``lg(v)`` is a log estimate with three fraction bits. ``lg(0) = 0``, and
+  for v > 0 with b the bit length of v,
+  ``lg(v) = 8 b + (((v << 3) >> (b - 1)) & 7)``. This is eight times the bit
+  length plus the three bits below the leading one, with zeros shifted in
+  when v < 8. It never exceeds 8 (log2 v + 1) and is at most 1.7 below it.
+* The strict test passes when ``r_diag[k] < RTH``, compared as signed
+  values. This is r_kk / sigma below 1.5.
+* The loose test passes when ``2 lg(a[k]) < lg(n[k]) + LTH``. Up to the log
+  estimate this is ``r_kk^4 < 2^(1/4) sigma^2 ||c_k||^2``, where c_k is the
+  augmented column, so r_kk^2 lies below the geometric mean of sigma^2 and
+  the column's energy.
+* ``count`` is the number of positions k < L whose loose test passes.
+* ``rank[k] = 1`` when k < L and either the strict test passes, or the loose
+  test passes and ``count >= 2``. Otherwise ``rank[k] = 0``, and always for
+  k >= L.
+
+Every comparison is strict, so a tie does not flag.
+
+The augmented matrix keeps r_kk at or above sigma. A column spanned by the
+columns taken before it, with combining weights w on them, keeps
+r_kk = sigma sqrt(1 + ||w||^2), while its own norm grows with the weights.
+A threshold on r_kk / sigma alone therefore misses spanned columns with large
+weights, and the loose test catches them as long as
+``(1 + ||w||^2)^2 < 2^(1/4) ||c_k||^2 / sigma^2``. A column of an ordinary
+channel at useful SNR has r_kk^2 of the order of its own energy, far above
+the geometric mean. An i.i.d. Rayleigh channel close to singular has one
+small diagonal and seldom two, while a rank-2 group at 4 layers always has
+two spanned columns. Requiring two loose positions therefore keeps ordinary
+channels clear without losing rank-2 groups. A group with only one spanned
+column (rank L-1) is flagged by the strict test alone, that is when
+``||w||^2 < 1.25``.
 
 G format
 ~~~~~~~~

@@ -19,13 +19,29 @@ module tbr_qr_out
 );
 
   localparam int PROD_W = 32;
+  localparam int RANK_DEPTH = 5;  // squares, three adder levels, log estimates
+  localparam int SQUARE_OUT_W = 31;
+  localparam int ENERGY_W = 33;
+  localparam int LOG_W = 9;
+  localparam int TERMS = 4;  // column energy terms, diagonal and up to three off-diagonals
 
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic [SQUARE_OUT_W-1:0] square_t;
+  typedef logic [ENERGY_W-1:0] energy_t;
+  typedef logic [LOG_W-1:0] log_t;
 
   typedef struct packed {
     prod_t im;
     prod_t re;
   } cplx_prod_t;
+
+  // Rounded R and G, held until the rank flags are known
+  typedef struct packed {
+    logic [MAX_LAYERS-1:0][LAYER_IDX_W-1:0]   perm;
+    logic [MAX_LAYERS-1:0][SAMPLE_W-1:0]      diag;
+    cplx16_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] off;
+    cplx16_t [MAX_LAYERS-1:0][MAX_RX-1:0]     g;
+  } fixed_t;
 
   // COLLECTION
   logic       [     COL_W-1:0]                  slot_r;
@@ -51,10 +67,27 @@ module tbr_qr_out
 
   // ROUNDED VALUES
   logic                                         fix_valid_r;
-  logic       [MAX_LAYERS-1:0][LAYER_IDX_W-1:0] fix_perm_r;
-  logic       [MAX_LAYERS-1:0][   SAMPLE_W-1:0] diag_fix_r;
-  cplx16_t    [MAX_LAYERS-1:0][ MAX_LAYERS-1:0] off_fix_r;
-  cplx16_t    [MAX_LAYERS-1:0][     MAX_RX-1:0] g_fix_r;
+  fixed_t                                       fix_r;
+
+  // RANK PIPELINE
+  logic       [RANK_DEPTH-1:0]                  rank_valid_r;
+  fixed_t     [RANK_DEPTH-1:0]                  rank_fix_r;
+
+  // RANK MEASURES
+  square_t    [MAX_LAYERS-1:0]                  diag_sq_r;
+  square_t    [MAX_LAYERS-1:0][ MAX_LAYERS-1:0] re_sq_r;
+  square_t    [MAX_LAYERS-1:0][ MAX_LAYERS-1:0] im_sq_r;
+  energy_t    [MAX_LAYERS-1:0][      TERMS-1:0] term_r;
+  energy_t    [MAX_LAYERS-1:0][            1:0] half_r;
+  energy_t    [MAX_LAYERS-1:0]                  half_diag_r;
+  energy_t    [MAX_LAYERS-1:0]                  col_energy_r;
+  energy_t    [MAX_LAYERS-1:0]                  sum_diag_r;
+  log_t       [MAX_LAYERS-1:0]                  diag_log_r;
+  log_t       [MAX_LAYERS-1:0]                  col_log_r;
+  fixed_t                                       out_fix;
+  logic       [MAX_LAYERS-1:0]                  strict;
+  logic       [MAX_LAYERS-1:0]                  loose;
+  logic       [MAX_LAYERS-1:0]                  rank;
 
   function automatic prod_t gain_product(input logic signed [SAMPLE_W-1:0] value, input int step);
     prod_t wide;
@@ -62,6 +95,25 @@ module tbr_qr_out
     wide = PROD_W'(value);
     gain = PROD_W'(GAIN_FIX[step]);
     return wide * gain;
+  endfunction
+
+  function automatic square_t square(input logic signed [SAMPLE_W-1:0] value);
+    prod_t wide;
+    wide = PROD_W'(value);
+    return SQUARE_OUT_W'(wide * wide);
+  endfunction
+
+  // Eight times the bit length plus the three bits below the leading one
+  function automatic log_t log_estimate(input energy_t value);
+    logic [5:0] length;
+    length = '0;
+    for (int bit_index = 0; bit_index < ENERGY_W; bit_index++) begin
+      if (value[bit_index]) begin
+        length = 6'(bit_index + 1);
+      end
+    end
+    if (length == '0) return '0;
+    return {length, 3'b000} + LOG_W'(3'({value, 3'b000} >> (length - 6'd1)));
   endfunction
 
   function automatic logic signed [SAMPLE_W-1:0] gain_round(input prod_t value);
@@ -158,18 +210,111 @@ module tbr_qr_out
           g_prod_r[row][rx].im <= gain_product(gain_in_r[row][rx].im, row);
         end
       end
-      fix_perm_r <= prod_perm_r;
+      fix_r.perm <= prod_perm_r;
       for (int row = 0; row < MAX_LAYERS; row++) begin
-        diag_fix_r[row] <= gain_round(diag_prod_r[row]);
+        fix_r.diag[row] <= gain_round(diag_prod_r[row]);
         for (int col = 0; col < MAX_LAYERS; col++) begin
-          off_fix_r[row][col].re <= gain_round(off_prod_r[row][col].re);
-          off_fix_r[row][col].im <= gain_round(off_prod_r[row][col].im);
+          fix_r.off[row][col].re <= gain_round(off_prod_r[row][col].re);
+          fix_r.off[row][col].im <= gain_round(off_prod_r[row][col].im);
         end
         for (int rx = 0; rx < MAX_RX; rx++) begin
-          g_fix_r[row][rx].re <= gain_round(g_prod_r[row][rx].re);
-          g_fix_r[row][rx].im <= gain_round(g_prod_r[row][rx].im);
+          fix_r.g[row][rx].re <= gain_round(g_prod_r[row][rx].re);
+          fix_r.g[row][rx].im <= gain_round(g_prod_r[row][rx].im);
         end
       end
+    end
+  end
+
+  // RANK MEASURES
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rank_valid_r <= '0;
+    end else if (i_adv) begin
+      rank_valid_r <= {rank_valid_r[RANK_DEPTH-2:0], fix_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      rank_fix_r <= {rank_fix_r[RANK_DEPTH-2:0], fix_r};
+    end
+  end
+
+  // SQUARES
+  // Column k of R holds the diagonal and the entries above it.
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        diag_sq_r[col] <= square(fix_r.diag[col]);
+        for (int row = 0; row < MAX_LAYERS; row++) begin
+          re_sq_r[row][col] <= (row < col) ? square(fix_r.off[row][col].re) : '0;
+          im_sq_r[row][col] <= (row < col) ? square(fix_r.off[row][col].im) : '0;
+        end
+      end
+    end
+  end
+
+  // COLUMN ENERGY
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        term_r[col] <= '0;
+        term_r[col][0] <= ENERGY_W'(diag_sq_r[col]);
+        for (int row = 0; row < MAX_LAYERS && row < TERMS - 1; row++) begin
+          term_r[col][row+1] <= ENERGY_W'(re_sq_r[row][col]) + ENERGY_W'(im_sq_r[row][col]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        half_diag_r[col] <= term_r[col][0];
+        half_r[col][0]   <= term_r[col][0] + term_r[col][1];
+        half_r[col][1]   <= term_r[col][2] + term_r[col][3];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        sum_diag_r[col]   <= half_diag_r[col];
+        col_energy_r[col] <= half_r[col][0] + half_r[col][1];
+      end
+    end
+  end
+
+  // LOG ESTIMATES
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        diag_log_r[col] <= log_estimate(sum_diag_r[col]);
+        col_log_r[col]  <= log_estimate(col_energy_r[col]);
+      end
+    end
+  end
+
+  // RANK FLAGS
+  assign out_fix = rank_fix_r[RANK_DEPTH-1];
+
+  always_comb begin
+    logic [LAYER_W-1:0] layers;
+    logic [        6:0] threshold;
+    logic [        6:0] offset;
+    int                 count;
+    layers    = i_side.job.desc.layers;
+    threshold = qam_rth(i_side.job.desc.qam);
+    offset    = qam_lth(i_side.job.desc.qam);
+    count     = 0;
+    for (int row = 0; row < MAX_LAYERS; row++) begin
+      strict[row] = $signed(out_fix.diag[row]) < $signed({9'd0, threshold});
+      loose[row]  = ({diag_log_r[row], 1'b0} < {1'b0, col_log_r[row]} + 10'(offset));
+      if (LAYER_W'(row) < layers && loose[row]) count++;
+    end
+    for (int row = 0; row < MAX_LAYERS; row++) begin
+      rank[row] = LAYER_W'(row) < layers && (strict[row] || (loose[row] && count >= 2));
     end
   end
 
@@ -177,26 +322,24 @@ module tbr_qr_out
   always_comb begin
     logic [LAYER_W-1:0] layers;
     logic [   RX_W-1:0] rx_count;
-    logic [        6:0] threshold;
     layers        = i_side.job.desc.layers;
     rx_count      = i_side.job.desc.rx;
-    threshold     = qam_rth(i_side.job.desc.qam);
     o_qr          = '0;
     o_qr.job      = i_side.job;
     o_qr.group_id = i_side.group_id;
-    o_qr.perm     = fix_perm_r;
+    o_qr.perm     = out_fix.perm;
+    o_qr.rank     = rank;
     for (int row = 0; row < MAX_LAYERS; row++) begin
       if (LAYER_W'(row) < layers) begin
-        o_qr.r_diag[row] = diag_fix_r[row];
-        o_qr.rank[row]   = ($signed(diag_fix_r[row]) < $signed({9'd0, threshold}));
+        o_qr.r_diag[row] = out_fix.diag[row];
         for (int col = row + 1; col < MAX_LAYERS; col++) begin
           if (LAYER_W'(col) < layers) begin
-            o_qr.r_off[row][col] = off_fix_r[row][col];
+            o_qr.r_off[row][col] = out_fix.off[row][col];
           end
         end
         for (int rx = 0; rx < MAX_RX; rx++) begin
           if (RX_W'(rx) < rx_count) begin
-            o_qr.g[row][rx] = g_fix_r[row][rx];
+            o_qr.g[row][rx] = out_fix.g[row][rx];
           end
         end
       end
@@ -207,8 +350,8 @@ module tbr_qr_out
     o_qr.g[0][1].im[0] = i_side.shift[3];
   end
 
-  assign o_valid    = fix_valid_r && i_adv;
-  assign o_side_pop = fix_valid_r && i_adv;
+  assign o_valid    = rank_valid_r[RANK_DEPTH-1] && i_adv;
+  assign o_side_pop = rank_valid_r[RANK_DEPTH-1] && i_adv;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

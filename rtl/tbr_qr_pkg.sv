@@ -73,13 +73,25 @@ package tbr_qr_pkg;
     endcase
   endfunction
 
+  // Strict rank threshold, r/sigma = 1.5 in Q9.6
   function automatic logic [6:0] qam_rth(input logic [QAM_W-1:0] qam);
     unique case (qam)
-      4'd2: return 7'd91;
-      4'd4: return 7'd40;
-      4'd6: return 7'd20;
-      4'd8: return 7'd10;
-      default: return 7'd5;
+      4'd2: return 7'd68;
+      4'd4: return 7'd30;
+      4'd6: return 7'd15;
+      4'd8: return 7'd7;
+      default: return 7'd4;
+    endcase
+  endfunction
+
+  // Offset of the loose rank test in eighths of an octave
+  function automatic logic [6:0] qam_lth(input logic [QAM_W-1:0] qam);
+    unique case (qam)
+      4'd2: return 7'd98;
+      4'd4: return 7'd79;
+      4'd6: return 7'd63;
+      4'd8: return 7'd47;
+      default: return 7'd31;
     endcase
   endfunction
 

@@ -20,7 +20,7 @@ typedef struct {
   double r_err, r_scale;          /* forward: worst R error and largest R, LSBs */
   double g_err, g_ratio;          /* forward: worst sigma G error, and against its tolerance */
   double bwd_ratio;               /* backward: worst error against its tolerance */
-  int rank_miss, order_same, order_clear;
+  int rank_miss, rank_checked, order_same, order_clear;
 } tbr_qr_accuracy;
 /* G tolerance on sigma times G: an absolute part, and a part that grows with
  * the conditioning of row k (largest R entry over r_kk), because the row is
@@ -28,6 +28,8 @@ typedef struct {
 #define G_TOL_ABS 0.01
 #define G_TOL_COND (1.0 / 4096.0)
 #define RANK_MARGIN 1.5     /* Q9.6 LSBs around the threshold left unchecked */
+#define RANK_STRICT 1.5     /* strict rank test, r/sigma */
+#define RANK_LOOSE_EIGHTHS 2.0 /* loose rank test, 8 log2 of the factor on sigma^2 n^2 */
 
 static double qam_scale(int qam)
 {
@@ -272,16 +274,51 @@ static int float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
       }
   }
 
-  /* rank flags, r/sigma below 2, outside a margin around the threshold that
-   * also allows for the residual's precision, 2^-12 of the largest entry */
+  /* Rank flags. The strict test is checked where r_kk is clear of RTH by the
+   * margin below, which also allows for the residual's precision, 2^-12 of
+   * the largest entry. The loose test is checked where its log-domain margin
+   * is clear of both the threshold and the log estimate's error, which lies
+   * between 0 and 1.7 eighths of an octave for each operand. Saturated R
+   * entries make the column energy too small, so the loose test is left
+   * unchecked in those groups. */
+  const double sigma_lsb = cm * LSB;
+  const double rth = floor(RANK_STRICT * sigma_lsb + 0.5);
+  const double lth = floor(8.0 * log2(sigma_lsb * sigma_lsb) + 8.0 + RANK_LOOSE_EIGHTHS + 0.5);
+  int strict[4], loose[4], count_min = 0, count_max = 0;
   for (int k = 0; k < L; k++) {
     double r_lsb = creal(r[k][k]) * cm / sigma * LSB;
-    double threshold = floor(2.0 * cm * LSB + 0.5);
-    double margin = RANK_MARGIN + 0.01 * threshold + R_TOL_REL_RANK * r_lsb +
-                    G_TOL_COND * r_max * cm / sigma * LSB;
-    if (fabs(r_lsb - threshold) < margin)
-      continue;
-    if ((r_lsb < threshold) != (out.rank[k] != 0))
+    double r_tol = RANK_MARGIN + 0.01 * rth + R_TOL_REL_RANK * r_lsb +
+                   G_TOL_COND * r_max * cm / sigma * LSB;
+    strict[k] = fabs(r_lsb - rth) < r_tol ? -1 : r_lsb < rth;
+    double energy = sigma * sigma;
+    for (int x = 0; x < X; x++)
+      energy += g.h_re[x][out.perm[k]] * (double)g.h_re[x][out.perm[k]] +
+                g.h_im[x][out.perm[k]] * (double)g.h_im[x][out.perm[k]];
+    double n_lsb = energy * (cm / sigma * LSB) * (cm / sigma * LSB);
+    double a_lsb = r_lsb * r_lsb;
+    double z = 16.0 * log2(a_lsb > 0.0 ? a_lsb : 1e-30) - 8.0 * log2(n_lsb) - lth + 8.0;
+    double rel = r_lsb > 0.0 ? r_tol / r_lsb : 1.0;
+    double z_tol = rel < 0.5 ? 32.0 * log2(1.0 + 2.0 * rel) + 16.0 * log2(1.02) : INFINITY;
+    if (saturated || z > -1.7 - z_tol && z < 3.4 + z_tol)
+      loose[k] = -1;
+    else
+      loose[k] = z < 0.0;
+    count_min += loose[k] == 1;
+    count_max += loose[k] != 0;
+  }
+  for (int k = 0; k < L; k++) {
+    int want = -1;
+    if (strict[k] == 1)
+      want = 1;
+    else if (strict[k] == 0 && loose[k] == 0)
+      want = 0;
+    else if (strict[k] == 0 && loose[k] == 1 && count_min >= 2)
+      want = 1;
+    else if (strict[k] == 0 && count_max < 2)
+      want = 0;
+    if (want >= 0)
+      acc->rank_checked++;
+    if (want >= 0 && want != (out.rank[k] != 0))
       acc->rank_miss++;
   }
   return 1;
@@ -290,7 +327,7 @@ static int float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
 /* Results for the bench: reals are the forward R error, the largest R entry,
  * the forward sigma G error, that error against its tolerance and the
  * backward error against its tolerance. Ints are the forward and backward
- * flags, rank misses, same order and clear order. */
+ * flags, rank misses, same order, clear order and rank flags checked. */
 int tbr_qr_float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr, double *reals,
                        int *ints)
 {
@@ -306,6 +343,7 @@ int tbr_qr_float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
   ints[2] = acc.rank_miss;
   ints[3] = acc.order_same;
   ints[4] = acc.order_clear;
+  ints[5] = acc.rank_checked;
   return checked;
 }
 

@@ -27,7 +27,7 @@ module tbr_qr_tb;
     input bit [GRP_W-1:0] grp,
     input bit [QR_W-1:0] qr,
     output real reals[5],
-    output int ints[5]
+    output int ints[6]
   );
   import "DPI-C" function void tbr_qr_dpi_rot(
     input int small_build,
@@ -106,6 +106,16 @@ module tbr_qr_tb;
     return sum - 6.0;
   endfunction
 
+  // Box-Muller, for the flag rates, whose near-singular channels sit in the tails
+  function automatic void complex_normal(output real real_part, output real imag_part);
+    real radius;
+    real angle;
+    radius = $sqrt(-$ln((real'(next32()) + 1.0) / 4294967296.0));
+    angle = 6.283185307179586 * unit_real();
+    real_part = radius * $cos(angle);
+    imag_part = radius * $sin(angle);
+  endfunction
+
   function automatic logic signed [15:0] to16(input real value);
     if (value > 32767.0) return 16'sd32767;
     if (value < -32768.0) return -16'sd32768;
@@ -174,6 +184,49 @@ module tbr_qr_tb;
     return g;
   endfunction
 
+  // Full-size 16-QAM group at the given SNR, with unit average channel gain
+  // at 2048 input LSBs. A rank-2 channel is A B / sqrt(2), with A of MAX_RX by
+  // 2 and B of 2 by MAX_LAYERS, so the combining weights are random too.
+  function automatic grp_rec_t make_rate_group(input bit rank2, input real snr_db);
+    grp_rec_t g;
+    real h_re[MAX_RX][MAX_LAYERS];
+    real h_im[MAX_RX][MAX_LAYERS];
+    real a_re[MAX_RX][2];
+    real a_im[MAX_RX][2];
+    real b_re[2][MAX_LAYERS];
+    real b_im[2][MAX_LAYERS];
+    g = make_group(KIND_RANDOM, MAX_LAYERS, MAX_RX, 4);
+    for (int r = 0; r < MAX_RX; r++) begin
+      for (int l = 0; l < MAX_LAYERS; l++) complex_normal(h_re[r][l], h_im[r][l]);
+    end
+    if (rank2) begin
+      for (int r = 0; r < MAX_RX; r++) begin
+        for (int k = 0; k < 2; k++) complex_normal(a_re[r][k], a_im[r][k]);
+      end
+      for (int k = 0; k < 2; k++) begin
+        for (int l = 0; l < MAX_LAYERS; l++) complex_normal(b_re[k][l], b_im[k][l]);
+      end
+      for (int r = 0; r < MAX_RX; r++) begin
+        for (int l = 0; l < MAX_LAYERS; l++) begin
+          h_re[r][l] = 0.0;
+          h_im[r][l] = 0.0;
+          for (int k = 0; k < 2; k++) begin
+            h_re[r][l] += (a_re[r][k] * b_re[k][l] - a_im[r][k] * b_im[k][l]) * 0.7071067811865476;
+            h_im[r][l] += (a_re[r][k] * b_im[k][l] + a_im[r][k] * b_re[k][l]) * 0.7071067811865476;
+          end
+        end
+      end
+    end
+    for (int r = 0; r < MAX_RX; r++) begin
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        g.h[r][l].re = to16(h_re[r][l] * 2048.0);
+        g.h[r][l].im = to16(h_im[r][l] * 2048.0);
+      end
+    end
+    g.sigma2 = 32'($rtoi(2048.0 * 2048.0 / (10.0 ** (snr_db / 10.0)) + 0.5));
+    return g;
+  endfunction
+
   function automatic int random_qam();
     int bits;
     bits = 2 * uniform(1, MAX_QAM_BITS / 2);
@@ -196,7 +249,16 @@ module tbr_qr_tb;
     bit [GRP_W-1:0] grp;
     bit [QR_W-1:0]  qr;
     longint         accepted;
+    int             rate_point;  // flag rate point of the group, -1 for none
   } expect_t;
+
+  // FLAG RATE POINTS
+  localparam int RATE_POINTS = 6;  // i.i.d. then rank 2, at 10, 20 and 30 dB
+  localparam real RATE_SNR[3] = '{10.0, 20.0, 30.0};
+  int rate_point_groups = 500;
+  int rate_seen[RATE_POINTS];
+  int rate_flagged[RATE_POINTS];
+  int rate_point_queue[$];
 
   expect_t            expected               [$];
   int                 errors = 0;
@@ -214,6 +276,7 @@ module tbr_qr_tb;
   real                worst_g_ratio = 0.0;
   real                worst_bwd_ratio = 0.0;
   int                 forward_checked = 0;
+  int                 rank_checked = 0;
   int                 backward_checked = 0;
   int                 latency_min = 1 << 30;
   int                 latency_max = 0;
@@ -237,6 +300,7 @@ module tbr_qr_tb;
       e.grp = grp;
       e.qr = model_qr;
       e.accepted = cycle;
+      e.rate_point = rate_point_queue.pop_front();
       expected.push_back(e);
       rot_groups.push_back(model_qr);
       if (measure_rate && last_accept >= 0) begin
@@ -265,7 +329,7 @@ module tbr_qr_tb;
       end else begin
         expect_t e;
         real reals[5];
-        int ints[5];
+        int ints[6];
         int latency;
         e = expected.pop_front();
         latency = int'(offered - e.accepted);
@@ -283,11 +347,16 @@ module tbr_qr_tb;
           errors++;
         end
         checked++;
+        if (e.rate_point >= 0) begin
+          rate_seen[e.rate_point]++;
+          if (qr.rank != '0) rate_flagged[e.rate_point]++;
+        end
         if (tbr_qr_float_check(SMALL, e.grp, qr, reals, ints) != 0) begin
           // reals: R error, largest R entry, G error, G and backward errors
           // against their tolerances. ints: forward and backward applied,
-          // rank misses, same order, clear order.
+          // rank misses, same order, clear order, rank flags checked.
           accuracy_checked++;
+          rank_checked += ints[5];
           if (ints[0] != 0) forward_checked++;
           if (ints[1] != 0) backward_checked++;
           if (ints[3] == 0) order_differs++;
@@ -416,9 +485,11 @@ module tbr_qr_tb;
   // One group and its REs: the first non-erased RE carries grp_first.
   int re_group_index = 0;
 
-  task automatic add_group(input grp_rec_t g, input int res, input int erase_percent);
+  task automatic add_group(input grp_rec_t g, input int res, input int erase_percent,
+                           input int rate_point = -1);
     bit first_done = 1'b0;
     group_queue.push_back(g);
+    rate_point_queue.push_back(rate_point);
     for (int i = 0; i < res; i++) begin
       re_expect_t e;
       re_rec_t r;
@@ -455,6 +526,7 @@ module tbr_qr_tb;
   initial begin
     int n;
     if ($value$plusargs("seed=%d", n)) seed = 32'(n);
+    if ($value$plusargs("rate_groups=%d", n)) rate_point_groups = n;
     if (seed == 0) seed = 1;  // the generator sticks at zero
     repeat (4) @(posedge clk);
     in_reset_phase = 1'b0;
@@ -503,6 +575,17 @@ module tbr_qr_tb;
     end
     drain(40000);
 
+    // Rank flag rates. Rank-2 channels need 4 layers, so the small build
+    // measures i.i.d. channels only.
+    for (int point = 0; point < RATE_POINTS; point++) begin
+      if (point < 3 || MAX_LAYERS == 4) begin
+        for (int i = 0; i < rate_point_groups; i++) begin
+          add_group(make_rate_group(point >= 3, RATE_SNR[point%3]), 1, 0, point);
+        end
+      end
+    end
+    drain(40000 + 16 * RATE_POINTS * rate_point_groups);
+
     // Reset in mid-traffic, then traffic from the first cycle after it
     for (int i = 0; i < 60; i++) begin
       automatic int layers = uniform(1, MAX_LAYERS);
@@ -517,6 +600,7 @@ module tbr_qr_tb;
     group_queue.delete();
     re_queue.delete();
     expected.delete();
+    rate_point_queue.delete();
     re_expected.delete();
     rot_groups.delete();
     re_group_index = 0;
@@ -542,6 +626,24 @@ module tbr_qr_tb;
     $display("  worst sigma G error %0.5f, %0.2f of its tolerance", worst_g, worst_g_ratio);
     $display("backward check on %0d groups: worst error %0.2f of its tolerance", backward_checked,
              worst_bwd_ratio);
+    $display("rank flags checked against the float rule at %0d positions", rank_checked);
+    for (int point = 0; point < RATE_POINTS; point++) begin
+      if (rate_seen[point] > 0) begin
+        $display("rank flag rate, %s at %0.0f dB: %0d of %0d groups (%0.3f%%)",
+                 point < 3 ? "i.i.d." : "rank 2", RATE_SNR[point%3], rate_flagged[point],
+                 rate_seen[point], 100.0 * real'(rate_flagged[point]) / real'(rate_seen[point]));
+      end
+    end
+    // Limits on what the rank rule is for: ordinary channels rarely flagged at
+    // 20 and 30 dB, rank-2 groups mostly flagged at 20 dB.
+    if (rate_flagged[1] * 200 > rate_seen[1] || rate_flagged[2] * 200 > rate_seen[2]) begin
+      $display("ERROR: more than 0.5%% of i.i.d. groups flagged at 20 or 30 dB");
+      errors++;
+    end
+    if (MAX_LAYERS == 4 && rate_flagged[4] * 10 < rate_seen[4] * 8) begin
+      $display("ERROR: fewer than 80%% of rank-2 groups flagged at 20 dB");
+      errors++;
+    end
     $display("latency %0d to %0d cycles, group spacing %0d to %0d cycles over %0d groups",
              latency_min, latency_max, gap_min, gap_max, rate_groups);
     if (latency_max > LATENCY_LIMIT) begin
@@ -557,7 +659,8 @@ module tbr_qr_tb;
       $display("ERROR: groups not taken every 8 cycles at full rate");
       errors++;
     end
-    if (checked == 0 || re_checked == 0 || forward_checked == 0 || backward_checked == 0) begin
+    if (checked == 0 || re_checked == 0 || forward_checked == 0 || backward_checked == 0 ||
+        rank_checked == 0 || rate_seen[1] != rate_point_groups) begin
       $display("ERROR: nothing was checked");
       errors++;
     end
@@ -567,7 +670,11 @@ module tbr_qr_tb;
   end
 
   initial begin
-    #4000000;
+    int n;
+    int limit;
+    limit = 2000000;
+    if ($value$plusargs("rate_groups=%d", n)) limit += 16 * RATE_POINTS * n;
+    repeat (limit) @(posedge clk);
     $display("ERROR: timeout");
     $display("TEST FAILED");
     $finish;

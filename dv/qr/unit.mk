@@ -33,12 +33,14 @@ $(QR_LIB): $(QR_C) $(wildcard dv/model/*.h)
 
 .PHONY: test-qr
 QR_SEEDS ?= 1 22
+# Extra plusargs, for example +rate_groups=20000 for tighter flag rates
+QR_ARGS ?=
 
 test-qr: $(BUILD)/qr/large/Vtbr_qr_tb $(BUILD)/qr/small/Vtbr_qr_tb
 	@status=0; for b in large small; do for s in $(QR_SEEDS); do \
 	  log=$(BUILD)/qr/$$b-$$s.log; \
-	  $(BUILD)/qr/$$b/Vtbr_qr_tb +verilator+rand+reset+2 +seed=$$s > $$log 2>&1; \
-	  rc=$$?; echo "tbr_qr bench, $$b build, seed $$s:"; grep -v "^ " $$log | tail -12 | head -9; \
+	  $(BUILD)/qr/$$b/Vtbr_qr_tb +verilator+rand+reset+2 +seed=$$s $(QR_ARGS) > $$log 2>&1; \
+	  rc=$$?; echo "tbr_qr bench, $$b build, seed $$s:"; grep -v "^ " $$log | tail -19 | head -16; \
 	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || status=1; \
 	done; done; exit $$status
 

@@ -23,8 +23,10 @@ typedef struct {
   int rank_miss, rank_checked, order_same, order_clear;
 } tbr_qr_accuracy;
 /* G tolerance on sigma times G: an absolute part, and a part that grows with
- * the conditioning of row k (largest R entry over r_kk), because the row is
- * formed from a residual that is that much smaller than the columns. */
+ * the conditioning of rows 0 to k (largest R entry over the smallest of their
+ * diagonals). A row is formed from a residual that is that much smaller than
+ * the columns, and row k is orthogonalized against the rows above it, so it
+ * inherits their error. */
 #define G_TOL_ABS 0.01
 #define G_TOL_COND (1.0 / 4096.0)
 #define RANK_MARGIN 1.5     /* Q9.6 LSBs around the threshold left unchecked */
@@ -224,15 +226,19 @@ static int float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
         if (d > acc->r_err)
           acc->r_err = d;
       }
-    for (int k = 0; k < L; k++)
+    double r_low = INFINITY;
+    for (int k = 0; k < L; k++) {
+      if (creal(r[k][k]) < r_low)
+        r_low = creal(r[k][k]);
       for (int x = 0; x < X; x++) {
         double d = cabs(go[k][x] - gq[k][x]);
-        double tol = G_TOL_ABS + G_TOL_COND * r_max / creal(r[k][k]);
+        double tol = G_TOL_ABS + G_TOL_COND * r_max / r_low;
         if (d > acc->g_err)
           acc->g_err = d;
         if (d / tol > acc->g_ratio)
           acc->g_ratio = d / tol;
       }
+    }
   }
 
   /* backward check */

@@ -15,7 +15,8 @@ module tbr_qr_tb;
   localparam real R_TOL_ABS = 4.0;  // Q9.6 LSBs
   localparam real R_TOL_REL = 0.01;  // of the group's largest R entry
   // G is checked in the C reference: sigma times G within 0.01 plus 2^-12 times
-  // the row's conditioning, the group's largest R entry over r_kk.
+  // the conditioning of the rows up to this one, the group's largest R entry
+  // over their smallest diagonal.
 
   import "DPI-C" function void tbr_dpi_qr(
     input int small_build,

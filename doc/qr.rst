@@ -47,8 +47,8 @@ fast and its output is taken, it accepts one every 8 cycles with no cycle lost
 between groups, symbols or jobs. The datapath is one fixed-latency pipeline.
 The only stall is a full output FIFO (two records), which freezes the whole
 pipeline until tbr_rot takes a record. The latency from the cycle a group is
-taken to the cycle its record is first offered is 305 cycles in the large
-build and 157 cycles in the small build.
+taken to the cycle its record is first offered is 310 cycles in the large
+build and 162 cycles in the small build.
 
 tbr_rot rotates one RE every 2 cycles in the large build (0.5 RE a cycle) and
 one every cycle in the small build, using 8 complex multiply-accumulates a
@@ -254,8 +254,8 @@ For every sorted position k < L:
   values. This is r_kk / sigma below 1.5.
 * The loose test passes when ``2 lg(a[k]) < lg(n[k]) + LTH``. Up to the log
   estimate this is ``r_kk^4 < 2^(1/4) sigma^2 ||c_k||^2``, where c_k is the
-  augmented column, so r_kk^2 lies below the geometric mean of sigma^2 and
-  the column's energy.
+  augmented column, so r_kk^2 lies below 2^(1/8) times the geometric mean
+  of sigma^2 and the column's energy.
 * ``count`` is the number of positions k < L whose loose test passes.
 * ``rank[k] = 1`` when k < L and either the strict test passes, or the loose
   test passes and ``count >= 2``. Otherwise ``rank[k] = 0``, and always for
@@ -264,8 +264,8 @@ For every sorted position k < L:
 Every comparison is strict, so a tie does not flag.
 
 The augmented matrix keeps r_kk at or above sigma. A column spanned by the
-columns taken before it, with combining weights w on them, keeps
-r_kk = sigma sqrt(1 + ||w||^2), while its own norm grows with the weights.
+columns taken before it, with combining weights w on them, keeps r_kk close
+to sigma sqrt(1 + ||w||^2), while its own norm grows with the weights.
 A threshold on r_kk / sigma alone therefore misses spanned columns with large
 weights, and the loose test catches them as long as
 ``(1 + ||w||^2)^2 < 2^(1/4) ||c_k||^2 / sigma^2``. A column of an ordinary
@@ -273,7 +273,8 @@ channel at useful SNR has r_kk^2 of the order of its own energy, far above
 the geometric mean. An i.i.d. Rayleigh channel close to singular has one
 small diagonal and seldom two, while a rank-2 group at 4 layers always has
 two spanned columns. Requiring two loose positions therefore keeps ordinary
-channels clear without losing rank-2 groups. A group with only one spanned
+channels clear, and a rank-2 group is flagged unless one of its spanned
+columns has weights beyond the loose test's reach. A group with only one spanned
 column (rank L-1) is flagged by the strict test alone, that is when
 ``||w||^2 < 1.25``.
 
@@ -347,8 +348,12 @@ tbr_qr
   metadata and side values ride beside its rows in a delay line, and a last
   stage takes the side value and retires row 0.
 * ``tbr_qr_out`` collects the side values of the last step's columns, applies
-  the gain constants in one multiply stage and a rounding stage, forms the
-  rank flags and assembles the record into a 2-entry output FIFO.
+  the gain constants in one multiply stage and a rounding stage, and
+  assembles the record into a 2-entry output FIFO. The rank flags need five
+  more stages, beside which the rounded record waits: the squares of the R
+  entries, three adder levels for the column energies, and the log
+  estimates. The comparisons and the count of loose positions are made as
+  the record enters the FIFO.
 
 A group is streamed as a run of consecutive columns, so one group takes 8
 column slots of every step, which is the rate limit.
@@ -377,6 +382,15 @@ layer, antenna and QAM count, rank-2 channels at 4 layers, sigma squared of 0
 and of 2^32 - 1, tiny and full-scale entries, garbage in unused entries,
 erased REs, random stalls on both sides and a reset in mid-traffic.
 
+The bench also measures the rank flag rate on full-size 16-QAM groups
+(4 layers by 4 antennas in the large build, 2 by 4 in the small) with unit
+average channel gain at 2048 input LSBs. The channels are i.i.d. Rayleigh
+and, in the large build, exact rank-2 channels A B / sqrt(2), where A has two
+columns and the combining weights B are random as well. Each point has 500
+groups, and ``make test-qr QR_ARGS=+rate_groups=N`` sets another count. The
+bench fails if more than 0.5% of i.i.d. groups are flagged at 20 or 30 dB,
+or fewer than 80% of rank-2 groups at 20 dB.
+
 It also checks the design against a floating-point sorted MMSE QR written
 independently in C, taken in the design's column order. Groups with a scaled
 input entry beyond 1024 lattice units are left out, because the design clips
@@ -395,14 +409,23 @@ saturated R entry.
 ==============  ==============================================================
 Quantity        Tolerance (Q9.6 LSBs, r_max the group's largest R entry)
 ==============  ==============================================================
-R, forward      4 plus 1% of r_max
-sigma G,        0.01 plus 2^-12 times r_max over the row's r_kk
-forward
+R, forward      4 plus 1% of r_max, plus r_max times the G term
+                (2^-12 r_max over the smallest diagonal of rows 0 to k)
+                for an entry of row k, because that row is formed with the
+                direction that G row k gives
+sigma G,        0.01 plus 2^-12 times r_max over the smallest diagonal of
+forward         rows 0 to k, because row k inherits the error of the rows
+                above it
 R^H R, (k, j)   2% of n_k n_j, plus 16 (n_k + n_j), plus 64, where n_k is the
                 norm of the design's R column k
 R^H (sigma G)   4 plus 1% of n_k
-Rank flags      equal wherever r_kk is further from RTH than 1.5 plus 1% of
-                RTH, 1% of r_kk and 2^-12 of r_max
+Rank flags      equal wherever the outcome of both tests is clear. The strict
+                test is clear where r_kk is further from RTH than 1.5 plus
+                1% of RTH, 1% of r_kk and 2^-12 of r_max (call this t). The
+                loose test is clear outside the log estimate's error
+                (1.7 eighths of an octave below the threshold, 3.4 above),
+                widened by twice the error t in r_kk and by 2% in the
+                column energy, and only in groups with no saturated R entry
 Column order    equal wherever every step's two smallest norms differ by 5%
                 and every r_kk is at least one lattice unit
 ==============  ==============================================================
@@ -414,22 +437,45 @@ root table (0.4%).
 Results
 ~~~~~~~
 
-Measured with ``make test-qr`` and with seeds 11, 33, 44, 55, 66 and 77 run
-by hand, in Verilator 5.052 with assertions on. Every decomposition and every
-lattice RE matched the reference model bit for bit in every run.
+Measured with ``make test-qr`` at seeds 1, 22, 11, 33, 44, 55, 66 and 77
+(``QR_SEEDS``), in Verilator 5.052 with assertions on. Every decomposition
+and every lattice RE matched the reference model bit for bit in every run,
+and no rank flag disagreed with the float rule where its outcome was clear.
 
 ===================================================  ===============  ===============
 Figure                                               Large build      Small build
 ===================================================  ===============  ===============
-tbr_qr latency, group taken to record offered        305 cycles       157 cycles
+tbr_qr latency, group taken to record offered        310 cycles       162 cycles
 Group spacing when fed back to back                  8 cycles         8 cycles
 tbr_rot output rate, groups of 4 REs at full rate    0.50 RE/cycle    0.50 RE/cycle
-Worst forward R error (largest entry in its group)   145 LSB (35613)  114 LSB (29361)
-Worst forward sigma G error, against its tolerance   0.68             0.43
-Worst backward error, against its tolerance          0.79             0.70
+Worst forward R error (largest entry in its group)   159 LSB (41260)  120 LSB (30621)
+Worst forward R error, against its tolerance         0.39             0.39
+Worst forward sigma G error, against its tolerance   0.75             0.43
+Worst backward error, against its tolerance          0.79             0.79
 ===================================================  ===============  ===============
 
-Not run yet: synthesis and timing of either unit, and the top-level tests.
-Yosys reads both units in both builds with no latch, loop, undriven or
-multiply driven net.
+The flag rates below count groups with at least one flagged layer, which is
+what the rank counter counts. They were measured with
+``make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000``, on 8,000 groups a
+point.
+
+===========================  ==========  ==========  ==========
+Channel                      10 dB       20 dB       30 dB
+===========================  ==========  ==========  ==========
+i.i.d. Rayleigh, 4 by 4      0.125%      0.013%      0
+i.i.d. Rayleigh, 2 by 4      0           0           0
+Rank 2, 4 by 4               74.8%       90.1%       96.7%
+===========================  ==========  ==========  ==========
+
+The flag catches a rank-2 group when both spanned columns pass the loose
+test, or one of them the strict test. It misses a group when one spanned
+column has combining weights beyond the loose test's reach, so that only one
+position passes. At 20 dB a column with four antennas' worth of energy is
+reached up to 1 + ||w||^2 of about 20, and the reach grows with the SNR,
+which is why the rate rises from 75% at 10 dB to 97% at 30 dB. A group with a
+single spanned column is caught only when ||w||^2 is below 1.25.
+
+Not run with the rank stages: synthesis and timing of tbr_qr, and the
+top-level tests. ``make lint`` is clean, and ``make elab`` reads the whole
+design in both builds with no latch, loop, undriven or multiply driven net.
 

@@ -18,10 +18,16 @@
 typedef struct {
   int forward, backward;          /* which checks applied */
   double r_err, r_scale;          /* forward: worst R error and largest R, LSBs */
+  double r_ratio;                 /* forward: worst R error against its tolerance */
   double g_err, g_ratio;          /* forward: worst sigma G error, and against its tolerance */
   double bwd_ratio;               /* backward: worst error against its tolerance */
   int rank_miss, rank_checked, order_same, order_clear;
 } tbr_qr_accuracy;
+/* R tolerance in Q9.6 LSBs: an absolute part, 1% of the largest entry, and
+ * for row k the largest entry times the G conditioning part below, because
+ * the row is q_k^H times the columns and q_k carries that error. */
+#define R_TOL_ABS 4.0
+#define R_TOL_REL 0.01
 /* G tolerance on sigma times G: an absolute part, and a part that grows with
  * the conditioning of rows 0 to k (largest R entry over the smallest of their
  * diagonals). A row is formed from a residual that is that much smaller than
@@ -217,16 +223,23 @@ static int float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
   }
   acc->forward = !saturated && r_max <= KAPPA_MAX * r_min;
   if (acc->forward) {
-    for (int k = 0; k < L; k++)
+    double r_low = INFINITY;
+    for (int k = 0; k < L; k++) {
+      if (creal(r[k][k]) < r_low)
+        r_low = creal(r[k][k]);
       for (int j = k; j < L; j++) {
         double ref = cabs(r[k][j]) * cm / sigma * LSB;
+        double tol = R_TOL_ABS + (R_TOL_REL + G_TOL_COND * r_max / r_low) * r_max * cm / sigma * LSB;
         if (ref > acc->r_scale)
           acc->r_scale = ref;
         double d = cabs(ro[k][j] - r[k][j] * cm / sigma * LSB);
         if (d > acc->r_err)
           acc->r_err = d;
+        if (d / tol > acc->r_ratio)
+          acc->r_ratio = d / tol;
       }
-    double r_low = INFINITY;
+    }
+    r_low = INFINITY;
     for (int k = 0; k < L; k++) {
       if (creal(r[k][k]) < r_low)
         r_low = creal(r[k][k]);
@@ -305,7 +318,7 @@ static int float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
     double z = 16.0 * log2(a_lsb > 0.0 ? a_lsb : 1e-30) - 8.0 * log2(n_lsb) - lth + 8.0;
     double rel = r_lsb > 0.0 ? r_tol / r_lsb : 1.0;
     double z_tol = rel < 0.5 ? 32.0 * log2(1.0 + 2.0 * rel) + 16.0 * log2(1.02) : INFINITY;
-    if (saturated || z > -1.7 - z_tol && z < 3.4 + z_tol)
+    if (saturated || (z > -1.7 - z_tol && z < 3.4 + z_tol))
       loose[k] = -1;
     else
       loose[k] = z < 0.0;
@@ -331,8 +344,8 @@ static int float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
 }
 
 /* Results for the bench: reals are the forward R error, the largest R entry,
- * the forward sigma G error, that error against its tolerance and the
- * backward error against its tolerance. Ints are the forward and backward
+ * the forward sigma G error, that error against its tolerance, the backward
+ * error against its tolerance and the forward R error against its tolerance. Ints are the forward and backward
  * flags, rank misses, same order, clear order and rank flags checked. */
 int tbr_qr_float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr, double *reals,
                        int *ints)
@@ -344,6 +357,7 @@ int tbr_qr_float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
   reals[2] = acc.g_err;
   reals[3] = acc.g_ratio;
   reals[4] = acc.bwd_ratio;
+  reals[5] = acc.r_ratio;
   ints[0] = acc.forward;
   ints[1] = acc.backward;
   ints[2] = acc.rank_miss;

@@ -12,11 +12,8 @@ module tbr_qr_tb;
   localparam int SMALL = 0;
 `endif
   localparam int LATENCY_LIMIT = 320;
-  localparam real R_TOL_ABS = 4.0;  // Q9.6 LSBs
-  localparam real R_TOL_REL = 0.01;  // of the group's largest R entry
-  // G is checked in the C reference: sigma times G within 0.01 plus 2^-12 times
-  // the conditioning of the rows up to this one, the group's largest R entry
-  // over their smallest diagonal.
+  // R and G are checked in the C reference against tolerances that grow with
+  // the conditioning of the rows up to the one checked.
 
   import "DPI-C" function void tbr_dpi_qr(
     input int small_build,
@@ -27,7 +24,7 @@ module tbr_qr_tb;
     input int small_build,
     input bit [GRP_W-1:0] grp,
     input bit [QR_W-1:0] qr,
-    output real reals[5],
+    output real reals[6],
     output int ints[6]
   );
   import "DPI-C" function void tbr_qr_dpi_rot(
@@ -275,6 +272,7 @@ module tbr_qr_tb;
   real                worst_g = 0.0;
   real                worst_r_scale = 0.0;
   real                worst_g_ratio = 0.0;
+  real                worst_r_ratio = 0.0;
   real                worst_bwd_ratio = 0.0;
   int                 forward_checked = 0;
   int                 rank_checked = 0;
@@ -329,7 +327,7 @@ module tbr_qr_tb;
         errors++;
       end else begin
         expect_t e;
-        real reals[5];
+        real reals[6];
         int ints[6];
         int latency;
         e = expected.pop_front();
@@ -353,7 +351,7 @@ module tbr_qr_tb;
           if (qr.rank != '0) rate_flagged[e.rate_point]++;
         end
         if (tbr_qr_float_check(SMALL, e.grp, qr, reals, ints) != 0) begin
-          // reals: R error, largest R entry, G error, G and backward errors
+          // reals: R error, largest R entry, G error, G, backward and R errors
           // against their tolerances. ints: forward and backward applied,
           // rank misses, same order, clear order, rank flags checked.
           accuracy_checked++;
@@ -376,14 +374,15 @@ module tbr_qr_tb;
           if (ints[0] != 0 && reals[2] > worst_g) worst_g = reals[2];
           if (ints[0] != 0 && reals[3] > worst_g_ratio) worst_g_ratio = reals[3];
           if (ints[1] != 0 && reals[4] > worst_bwd_ratio) worst_bwd_ratio = reals[4];
-          if ((ints[0] != 0 && (reals[0] > R_TOL_ABS + R_TOL_REL * reals[1] || reals[3] > 1.0)) ||
+          if (ints[0] != 0 && reals[5] > worst_r_ratio) worst_r_ratio = reals[5];
+          if ((ints[0] != 0 && (reals[5] > 1.0 || reals[3] > 1.0)) ||
               (ints[1] != 0 && reals[4] > 1.0) || ints[2] != 0) begin
             accuracy_failures++;
             if (accuracy_failures < 5) begin
               $display("ERROR: group %0d off the float QR: R %0.1f LSB (largest %0.0f), G %0.4f",
                        qr.group_id, reals[0], reals[1], reals[2]);
-              $display("  G %0.2f and backward %0.2f of tolerance, rank misses %0d", reals[3],
-                       reals[4], ints[2]);
+              $display("  R %0.2f, G %0.2f and backward %0.2f of tolerance, rank misses %0d",
+                       reals[5], reals[3], reals[4], ints[2]);
               show_group(grp_rec_t'(e.grp));
             end
             errors++;
@@ -624,6 +623,7 @@ module tbr_qr_tb;
              model_mismatches, rot_mismatches, accuracy_failures);
     $display("forward check on %0d groups: worst R error %0.1f LSB (largest entry %0.0f)",
              forward_checked, worst_r, worst_r_scale);
+    $display("  worst R error %0.2f of its tolerance", worst_r_ratio);
     $display("  worst sigma G error %0.5f, %0.2f of its tolerance", worst_g, worst_g_ratio);
     $display("backward check on %0d groups: worst error %0.2f of its tolerance", backward_checked,
              worst_bwd_ratio);

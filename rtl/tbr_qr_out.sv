@@ -365,6 +365,13 @@ module tbr_qr_out
       perm_decode(perm_r)
   ) == MAX_LAYERS);
 
+  // A column's energy includes its diagonal, so the sums never wrap.
+  for (genvar col = 0; col < MAX_LAYERS; col++) begin : g_energy_check
+    a_energy_covers_diag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rank_valid_r[3] |-> col_energy_r[col] >= sum_diag_r[col]);
+  end
+
   function automatic logic [MAX_LAYERS-1:0] perm_decode(
       input logic [MAX_LAYERS-1:0][LAYER_IDX_W-1:0] perm);
     logic [MAX_LAYERS-1:0] seen;

@@ -274,8 +274,8 @@ the geometric mean. An i.i.d. Rayleigh channel close to singular has one
 small diagonal and seldom two, while a rank-2 group at 4 layers always has
 two spanned columns. Requiring two loose positions therefore keeps ordinary
 channels clear, and a rank-2 group is flagged unless one of its spanned
-columns has weights beyond the loose test's reach. A group with only one spanned
-column (rank L-1) is flagged by the strict test alone, that is when
+columns has weights beyond the loose test's reach. A group with only one
+spanned column (rank L-1) is flagged by the strict test alone, that is when
 ``||w||^2 < 1.25``.
 
 G format

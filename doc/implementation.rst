@@ -75,7 +75,7 @@ Unit      Cells   Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal 
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
 tbr_cmd   9152    1589   0       243.6     398.9     38.4     -6.4     1983.5       pass
 tbr_ing   31866   5601   0       26.0      291.0     37.8     -6.8     1808.7       pass
-tbr_irc                                                                             not finished
+tbr_irc                                                                             not finished, see below
 tbr_qr                                                                              not finished
 tbr_rot                                                                             not finished
 tbr_disp                                                                            not finished
@@ -89,6 +89,16 @@ register to register path, inside the expansion, holds 1072 ps at the slow
 corner. tbr_ing has the smallest margin, 26 ps on a combinational path from
 ``i_s_tdata`` to ``o_desc_pop``, which sees 20% of the period once the port
 budgets are taken and has no wire load yet.
+
+The first ``make synth-unit UNIT=tbr_irc`` of the shared-lane factor
+stopped after 91 seconds, when Yosys crashed (signal 11) in the first
+OPT_CLEAN of the fine synthesis pass. The current revision differs from that
+one in its bit-length search, now a halving tree, and in its diagonal
+compares. It passes the step where the crash happened in a local run of the
+synthesis step, which we stopped after 5 minutes, still in the fine pass. We
+have not found which construct Yosys failed on. The second run was queued
+behind the whole-design and all-unit runs and had not started when this note
+was written, so tbr_irc has no timing figure yet.
 
 The runs of the units marked not finished were stopped before they ended,
 to free the machine for other runs. In the small build the reorder buffer of tbr_egr maps onto three

@@ -276,9 +276,9 @@ diagonal.
 
 A lane (``tbr_irc_lane``) computes one update in 8 stages: operand registers,
 24 partial products of 16 x 16 bits (each 31-bit operand split into a signed
-high half and a 15-bit low half), four stages of carry-save style sums that
-keep every add at 36 bits or fewer, and a last stage that shifts by s_j and
-clamps. The row scaling (``tbr_irc_scale``) keeps the transform in one of two
+high half and a 15-bit low half), four stages of sums split at 15-bit
+boundaries, so that no add is wider than 36 bits, and a last stage that
+shifts by s_j and clamps. The row scaling (``tbr_irc_scale``) keeps the transform in one of two
 banks while it forms the row scales, and reads it back only for V.
 
 The multipliers are 144 in the six lanes, 28 in the row scales, 40 in V, and

@@ -72,6 +72,8 @@ static struct {
   int boundary;      /* identity channel, points on decision boundaries */
   int exponent;
   double interferer; /* power of one colored interferer, irc=1 only */
+  double inr_db;     /* interferer over the white noise, overrides interferer above -100 */
+  int zero_pivot;    /* covariance row and column cleared, antenna + 1, 0 for none */
   int noise_from;    /* RE index in the packet from which REs are pure noise, 0 for none */
 } opt;
 
@@ -127,6 +129,7 @@ static int32_t sat32(double v) {
 typedef struct {
   double h_re[STIM_RX][STIM_LAYERS], h_im[STIM_RX][STIM_LAYERS];
   double g_re[STIM_RX], g_im[STIM_RX]; /* interferer direction */
+  double g_power;                      /* interferer power per antenna */
   double n0;                           /* white noise per complex sample */
 } stim_group;
 
@@ -152,11 +155,12 @@ static void make_group(stim_group *g, int layers, int rx, int rank2) {
       for (int l = 0; l < layers; l++) rng_cn(&g->h_re[r][l], &g->h_im[r][l]);
   }
   g->n0 = opt.boundary ? 0.0 : pow(10.0, -opt.snr_db / 10.0);
-  if (opt.interferer > 0.0)
+  g->g_power = opt.inr_db > -100.0 ? g->n0 * pow(10.0, opt.inr_db / 10.0) : opt.interferer;
+  if (g->g_power > 0.0)
     for (int r = 0; r < rx; r++) {
       rng_cn(&g->g_re[r], &g->g_im[r]);
-      g->g_re[r] *= sqrt(opt.interferer);
-      g->g_im[r] *= sqrt(opt.interferer);
+      g->g_re[r] *= sqrt(g->g_power);
+      g->g_im[r] *= sqrt(g->g_power);
     }
 }
 
@@ -179,19 +183,24 @@ static void channel_beats(const stim_group *g, int group_index, int carrier) {
   emit(words + 8, 0, 1, group_index, carrier, 0);
 }
 
-/* Upper triangle of n0 I + g g^H in squared input LSB */
+/* Upper triangle of n0 I + g g^H in squared input LSB. The zero_pivot option
+ * clears one antenna's row and column, so that its Cholesky pivot is exactly
+ * zero whatever the arithmetic. */
 static void covariance_beats(const stim_group *g, int rx, int group_index, int carrier) {
   static const int pairs[6][2] = {{0, 1}, {0, 2}, {0, 3}, {1, 2}, {1, 3}, {2, 3}};
   double scale = STIM_AMP * STIM_AMP;
   uint32_t words[16] = {0};
+  int cleared = opt.zero_pivot - 1;
   for (int r = 0; r < STIM_RX; r++) {
-    double d = (r < rx && !opt.sigma2_zero) ? g->n0 + g->g_re[r] * g->g_re[r] + g->g_im[r] * g->g_im[r] : 0.0;
+    double d = (r < rx && r != cleared && !opt.sigma2_zero)
+                   ? g->n0 + g->g_re[r] * g->g_re[r] + g->g_im[r] * g->g_im[r]
+                   : 0.0;
     words[r] = (uint32_t)sat32(scale * d);
   }
   for (int p = 0; p < 6; p++) {
     int i = pairs[p][0], j = pairs[p][1];
     double re = 0.0, im = 0.0;
-    if (!opt.sigma2_zero && i < rx && j < rx) {
+    if (!opt.sigma2_zero && i < rx && j < rx && i != cleared && j != cleared) {
       re = g->g_re[i] * g->g_re[j] + g->g_im[i] * g->g_im[j];
       im = g->g_im[i] * g->g_re[j] - g->g_re[i] * g->g_im[j];
     }
@@ -222,7 +231,7 @@ static void make_re(const stim_group *g, int layers, int rx, int qam, int irc, u
   double s_re = 0.0, s_im = 0.0;
   int noise_only = opt.noise_only || (opt.noise_from > 0 && packet_re >= opt.noise_from);
   packet_re++;
-  if (irc && opt.interferer > 0.0) rng_cn(&s_re, &s_im);
+  if (irc && g->g_power > 0.0) rng_cn(&s_re, &s_im);
   int saturate = opt.sat_frac > 0.0 && rng_uniform() < opt.sat_frac;
   for (int r = 0; r < STIM_RX; r++) {
     double y_re = 0.0, y_im = 0.0;
@@ -350,6 +359,7 @@ void tb_stim_seed(long long seed) {
   rng_state = (uint64_t)seed * 0x2545F4914F6CDD1Dull + 1;
   memset(&opt, 0, sizeof(opt));
   opt.snr_db = 30.0;
+  opt.inr_db = -1000.0;
 }
 
 void tb_stim_option(const char *name, double value) {
@@ -361,6 +371,8 @@ void tb_stim_option(const char *name, double value) {
   else if (!strcmp(name, "boundary")) opt.boundary = value != 0.0;
   else if (!strcmp(name, "exponent")) opt.exponent = (int)value;
   else if (!strcmp(name, "interferer")) opt.interferer = value;
+  else if (!strcmp(name, "inr_db")) opt.inr_db = value;
+  else if (!strcmp(name, "zero_pivot")) opt.zero_pivot = value < 0.0 ? 0 : (int)value + 1;
   else if (!strcmp(name, "noise_from")) opt.noise_from = (int)value;
   else abort();
 }

@@ -110,6 +110,7 @@ module tbr_tb;
   localparam int CARRIERS = NUM_CARRIERS;
   localparam int PREADY_WAIT_MAX = 16;
   localparam int LATENCY_TARGET = 1024;
+  localparam real LINE_RATE = SMALL ? 0.25 : 0.5;  // REs a cycle
 
   // Packet errors, as in the stimulus generator
   localparam int ERR_NONE = 0;
@@ -221,6 +222,7 @@ module tbr_tb;
   // Source
   int src_rate = 100;  // percent of cycles a ready beat is offered
   real src_beat_rate = 0.0;  // beats a cycle when pacing, 0 for none
+  real src_re_rate = 0.0;  // REs a cycle when pacing by RE, 0 for none
   real src_tokens = 0.0;
   bit src_enable = 1'b1;
   bit src_have = 1'b0;
@@ -586,14 +588,17 @@ module tbr_tb;
       if (src_measure && !s_tready) src_ready_low_cycles++;
       if (s_tvalid && !s_tready) src_stall_cycles++;
       if (src_beat_rate > 0.0 && src_tokens < 4.0) src_tokens += src_beat_rate;
+      if (src_re_rate > 0.0 && src_tokens < 4.0) src_tokens += src_re_rate;
       if (!src_have && src_enable && tb_src_pending() > 0 &&
-          (src_beat_rate > 0.0 ? src_tokens >= 1.0 : tb_timing_random(
+          (src_beat_rate > 0.0 || src_re_rate > 0.0 ? src_tokens >= 1.0 : tb_timing_random(
               100
           ) < src_rate)) begin
         void'(tb_src_pop(src_data, src_last, src_user, src_carrier, src_res));
         src_have = 1'b1;
-        // Header beats are free, so the paced rate counts REs only
+        // Header beats are free, so the paced rate counts REs only. Paced by
+        // RE, channel and covariance beats are free as well.
         if (src_beat_rate > 0.0 && src_user[1:0] != 0) src_tokens -= 1.0;
+        if (src_re_rate > 0.0) src_tokens -= real'(src_res);
       end
       s_tvalid <= src_have;
       s_tdata  <= src_data;
@@ -607,6 +612,99 @@ module tbr_tb;
       else m_tready <= tb_timing_random(100) < sink_rate;
     end
   end
+
+  // ENGINE MONITOR
+  // While engine_measure is set, every cycle records the engines that are
+  // ready and not loaded, and every RE's entry into tbr_disp and its load.
+  // The RE ports of tbr_disp carry one RE per record, and REs of one carrier
+  // leave in the order they came.
+  logic [NUM_ENGINES-1:0] result_wait;
+  bit engine_measure = 1'b0;
+  int engine_idle[$];  // ready engines left unloaded, by measured cycle
+  int disp_enter[CARRIERS][$];
+  int disp_span_enter[$];
+  int disp_span_leave[$];
+  longint result_wait_passes = 0;
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine_probe
+    assign result_wait[e] = dut.g_engine[e].u_srch.result_wait;
+  end
+
+  function automatic void disp_leave(int c, int now);
+    if (c >= CARRIERS || disp_enter[c].size() == 0) begin
+      error($sformatf("carrier %0d RE left tbr_disp without entering it", c));
+      return;
+    end
+    disp_span_enter.push_back(disp_enter[c].pop_front());
+    disp_span_leave.push_back(now);
+  endfunction
+
+  always @(posedge clk) begin
+    int now;
+    if (rst_n && engine_measure) begin
+      now = engine_idle.size();
+      engine_idle.push_back($countones(dut.load_ready & ~dut.load_valid));
+      result_wait_passes += longint'($countones(result_wait));
+      if (dut.lat_valid && dut.lat_ready) begin
+        if (int'(dut.lat.job.carrier) < CARRIERS)
+          disp_enter[int'(dut.lat.job.carrier)].push_back(now);
+        else error("RE record of a carrier not built");
+      end
+      if (dut.load_valid != '0) disp_leave(int'(dut.search.tag.carrier), now);
+      if (dut.bypass_valid && dut.bypass_ready) disp_leave(int'(dut.bypass.carrier), now);
+    end
+  end
+
+  function automatic void engine_monitor_clear();
+    engine_idle.delete();
+    disp_span_enter.delete();
+    disp_span_leave.delete();
+    for (int c = 0; c < CARRIERS; c++) disp_enter[c].delete();
+    result_wait_passes = 0;
+  endfunction
+
+  // An RE waits from the cycle in which the fastest RE of the run would have
+  // been loaded until its own load. Slots lost are the ready engines left
+  // unloaded in cycles where at least one RE waits.
+  function automatic void engine_report(string label);
+    int cycles = engine_idle.size();
+    int fastest = -1, worst = 0, waiting = 0, wait_cycles = 0;
+    longint lost = 0, idle_total = 0, extra_total = 0;
+    int delta[] = new[cycles + 1];
+    foreach (delta[k]) delta[k] = 0;
+    foreach (disp_span_enter[k])
+    if (fastest < 0 || disp_span_leave[k] - disp_span_enter[k] < fastest)
+      fastest = disp_span_leave[k] - disp_span_enter[k];
+    foreach (disp_span_enter[k]) begin
+      int start = disp_span_enter[k] + fastest;
+      int extra = disp_span_leave[k] - start;
+      if (extra > worst) worst = extra;
+      extra_total += longint'(extra);
+      if (extra > 0) begin
+        delta[start]++;
+        delta[disp_span_leave[k]]--;
+      end
+    end
+    for (int t = 0; t < cycles; t++) begin
+      waiting += delta[t];
+      idle_total += longint'(engine_idle[t]);
+      if (waiting > 0) begin
+        wait_cycles++;
+        lost += longint'(engine_idle[t]);
+      end
+    end
+    for (int c = 0; c < CARRIERS; c++)
+    if (disp_enter[c].size() != 0)
+      error($sformatf("carrier %0d: %0d REs never left tbr_disp", c, disp_enter[c].size()));
+    $display("MEASURED %s: %0d REs through tbr_disp, fastest %0d cycles, wait beyond it worst %0d mean %.2f cycles",
+             label, disp_span_enter.size(), fastest, worst,
+             real'(extra_total) / real'(disp_span_enter.size() > 0 ? disp_span_enter.size() : 1));
+    $display(
+        "MEASURED %s: %0d engine slots lost in %0d cycles with an RE waiting, %0d idle engine slots in %0d cycles",
+        label, lost, wait_cycles, idle_total, cycles);
+    $display("MEASURED %s: %0d thread passes waited on a full result buffer", label,
+             result_wait_passes);
+  endfunction
 
   // APB DRIVER
   // Tasks start and end one time unit after a rising edge, so that their

@@ -568,28 +568,38 @@ endtask
 
 // THROUGHPUT AND LATENCY
 // No sink stalls and a paced source. TREADY must stay high, and every RE's
-// LLRs leave within the latency target of its last input beat.
+// LLRs leave within the latency target of its last input beat. Symbol s of
+// every carrier is sent at snr_db[s mod size], where PURE_NOISE gives REs
+// without signal.
+localparam real PURE_NOISE = -1000.0;
+
 task automatic perf_run(input int carriers, input int symbols, input int num_re, input int qam,
-                        input real re_rate, input bit noise, input int noise_from,
-                        input int list = LEAF_MAX);
+                        input real re_rate, input real snr_db[$], input int noise_from,
+                        input int list = LEAF_MAX, input int irc = 0);
   int pushed[CARRIERS];
   longint worst = 0, total = 0, count = 0, first_in = -1, last_in = 0;
   int sat, rank, cap, pos, over = 0, cap_hits = 0;
+  int group = 4;
   for (int c = 0; c < CARRIERS; c++) pushed[c] = 0;
   set_sink(100);
-  src_beat_rate = re_rate;  // group 4, irc 0: one beat per RE
+  // Beats of one group over its REs, two channel beats and two covariance beats included
+  src_beat_rate = re_rate * real'(2 + 2 * irc + (group + 1) / 2) / real'(group);
   src_ready_low_cycles = 0;
   src_stall_cycles = 0;
   src_measure = 1'b1;
+  engine_monitor_clear();
+  engine_measure = 1'b1;
   for (int s = 0; s < symbols; s++)
     for (int c = 0; c < carriers; c++) begin
-      desc_s d = make_desc(s % 14, num_re, MAX_LAYERS, 4, qam, 4);
+      desc_s d = make_desc(s % 14, num_re, MAX_LAYERS, 4, qam, group);
+      real snr = snr_db[s%snr_db.size()];
       d.cap  = 64;
       d.list = list;
+      d.irc  = irc;
       void'($value$plusargs("LIST=%d", d.list));
-      tb_stim_option("noise_only", noise ? 1.0 : 0.0);
+      tb_stim_option("noise_only", snr <= PURE_NOISE ? 1.0 : 0.0);
       tb_stim_option("noise_from", real'(noise_from));
-      tb_stim_option("snr_db", 40.0);
+      tb_stim_option("snr_db", snr <= PURE_NOISE ? 40.0 : snr);
       wait_queue_room(c, pushed[c], 4);
       push_ok(c, d);
       pushed[c]++;
@@ -598,6 +608,7 @@ task automatic perf_run(input int carriers, input int symbols, input int num_re,
   wait_source_empty();
   src_measure = 1'b0;
   drain();
+  engine_measure = 1'b0;
   src_beat_rate = 0.0;
 
   for (int c = 0; c < CARRIERS; c++)
@@ -627,6 +638,7 @@ task automatic perf_run(input int carriers, input int symbols, input int num_re,
   $display("MEASURED %s: %0d REs hit their cap", test_name, cap_hits);
   $display("MEASURED %s: latency worst %0d cycles, mean %.1f cycles, %0d REs over %0d", test_name,
            worst, real'(total) / real'(count > 0 ? count : 1), over, LATENCY_TARGET);
+  engine_report(test_name);
   if (src_ready_low_cycles != 0)
     error($sformatf("TREADY low for %0d cycles at the target rate", src_ready_low_cycles));
   if (over != 0)
@@ -883,6 +895,213 @@ task automatic test_abort_overlap();
   check_last_sizes(0, '{packet_bytes_of(f)});
 endtask
 
+// ROBUSTNESS MIX AT LINE RATE OVER FULL SYMBOLS
+// Carrier 0 takes the mix and carrier 1 clean traffic, both at line rate with
+// no sink stalls. Every packet is drawn from its own seed, so the second pass
+// can send carrier 1's packets alone and compare its output beat for beat.
+task automatic robust_full_pass(input bit mixed, input int symbols, output int sizes[2][$]);
+  int pushed[CARRIERS];
+  for (int c = 0; c < CARRIERS; c++) begin
+    pushed[c] = 0;
+    sizes[c].delete();
+  end
+  set_sink(100);
+  src_re_rate = LINE_RATE;
+  src_tokens = 0.0;
+  src_ready_low_cycles = 0;
+  src_measure = 1'b1;
+  for (int s = 0; s < symbols; s++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      desc_s d = make_desc(s, MAX_SC, MAX_LAYERS, 4, 4, 4);
+      int err = ERR_NONE, arg = 0;
+      if (!mixed && c == 0) continue;
+      d.irc = s % 2;
+      d.cap = 64;
+      tb_stim_seed(64'(500 + 16 * c + s));
+      tb_stim_option("snr_db", 20.0);
+      if (c == 0) begin
+        tb_stim_option("sat_frac", 0.02);
+        tb_stim_option("rank2_frac", MAX_LAYERS == 4 ? 0.01 : 0.0);
+        tb_stim_option("sigma2_zero", s == 2 ? 1.0 : 0.0);
+        if (s == 1) begin
+          err = ERR_TRUNCATE;
+          arg = 700;
+        end
+        if (s == 3) begin
+          err = ERR_OVERLONG;
+          arg = 3;
+        end
+      end
+      wait_queue_room(c, pushed[c], 4);
+      push_ok(c, d);
+      pushed[c]++;
+      send(c, d, err, arg);
+      sizes[c].push_back(packet_bytes_of(d));
+    end
+  wait_source_empty();
+  src_measure = 1'b0;
+  drain();
+  src_re_rate = 0.0;
+  $display("MEASURED %s: %s pass, TREADY low %0d cycles", test_name, mixed ? "mixed" : "clean",
+           src_ready_low_cycles);
+  for (int c = 0; c < CARRIERS; c++) begin
+    if (packet_sizes[c].size() != sizes[c].size())
+      error($sformatf(
+            "carrier %0d: %0d packets out, %0d descriptors",
+            c,
+            packet_sizes[c].size(),
+            sizes[c].size()
+            ));
+    foreach (packet_sizes[c][k])
+    if (k < sizes[c].size() && packet_sizes[c][k] != sizes[c][k])
+      error($sformatf(
+            "carrier %0d packet %0d: %0d bytes, descriptor gives %0d",
+            c,
+            k,
+            packet_sizes[c][k],
+            sizes[c][k]
+            ));
+  end
+endtask
+
+task automatic test_robust_full();
+  int other = CARRIERS - 1;
+  beat_s first[$];
+  int sizes[2][$];
+  int symbols = plusarg_int("SYMBOLS", 4);
+  int framing;
+  if (CARRIERS < 2) begin
+    error("robust_full needs the two-carrier build");
+    return;
+  end
+  record_beats = 1'b1;
+  robust_full_pass(1'b1, symbols, sizes);
+  final_checks();
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", 0), -1, framing);
+  if (symbols >= 4 && framing != 2)
+    error($sformatf("carrier 0 CNT_FRAMING %0d, expected 2 (truncated and overlong)", framing));
+  first = recorded[other];
+  reset_dut(4);
+  recorded[other].delete();
+  robust_full_pass(1'b0, symbols, sizes);
+  if (first.size() != recorded[other].size())
+    error($sformatf(
+          "carrier %0d: %0d beats beside the mix, %0d in the clean run", other, first.size(), recorded[other].size()
+          ));
+  foreach (first[k])
+    if (k < recorded[other].size() && !beats_equal(first[k], recorded[other][k]))
+      error($sformatf(
+            "carrier %0d beat %0d differs from the clean run\n  mixed %s\n  clean %s",
+            other,
+            k,
+            beat_text(
+                first[k]
+            ),
+            beat_text(
+                recorded[other][k]
+            )
+            ));
+  $display("carrier %0d: %0d beats compared with the clean run", other, first.size());
+endtask
+
+// WHITENING
+// The interferer sits inr dB above the white noise, and the covariance beats
+// carry the true covariance of the two. Bit-exact comparison with the model
+// is the check, together with the pivot cause of IRQ_STATUS.
+function automatic desc_s irc_desc(int symbol, int num_re, int group, int irc);
+  desc_s d = make_desc(symbol, num_re, 2, 4, 4, group);
+  d.irc = irc;
+  return d;
+endfunction
+
+task automatic pivot_cause(input int c, input bit want, input string what);
+  int value;
+  int bit_mask = tb_reg_irq_bit(c, 5);
+  drain();
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), bit_mask, value);
+  if (((value & bit_mask) != 0) != want)
+    error($sformatf("carrier %0d pivot cause %0d after %s, expected %0d", c,
+                    (value & bit_mask) != 0, what, want));
+  apb_write(tb_reg_addr("IRQ_STATUS", 0), bit_mask);
+endtask
+
+task automatic test_irc_interferer();
+  set_sink(80);
+  for (int s = 0; s < 4; s++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      desc_s d = irc_desc(s, 96, s % 2 == 0 ? 4 : 12, 1);
+      tb_stim_option("snr_db", 25.0);
+      tb_stim_option("inr_db", 30.0);
+      push_ok(c, d);
+      send(c, d);
+    end
+  drain();
+  tb_stim_option("inr_db", PURE_NOISE);
+endtask
+
+// A cleared covariance row gives an exactly zero pivot, loaded with the floor.
+// White noise alone never reaches the floor.
+task automatic pivot_case(input int c, inout int symbol, input int irc, input bit want,
+                          input string what);
+  desc_s d = irc_desc(symbol, 32, 4, irc);
+  symbol = (symbol + 1) % 14;
+  push_ok(c, d);
+  send(c, d);
+  pivot_cause(c, want, what);
+endtask
+
+task automatic test_irc_zero_pivot();
+  int symbol = 0;
+  tb_stim_option("snr_db", 25.0);
+  for (int c = 0; c < CARRIERS; c++) begin
+    pivot_case(c, symbol, 1, 1'b0, "white noise");
+    for (int row = 0; row < 4; row++) begin
+      tb_stim_option("zero_pivot", real'(row));
+      tb_stim_option("inr_db", row % 2 == 0 ? 30.0 : PURE_NOISE);
+      pivot_case(c, symbol, 1, 1'b1, $sformatf("a zero pivot at antenna %0d", row));
+    end
+    tb_stim_option("zero_pivot", -1.0);
+    tb_stim_option("inr_db", PURE_NOISE);
+
+    // An all-zero covariance, the degenerate case
+    tb_stim_option("sigma2_zero", 1.0);
+    pivot_case(c, symbol, 1, 1'b1, "an all-zero covariance");
+    tb_stim_option("sigma2_zero", 0.0);
+
+    // irc=0 never raises the cause, whatever the covariance would be
+    tb_stim_option("zero_pivot", 1.0);
+    pivot_case(c, symbol, 0, 1'b0, "an irc=0 symbol");
+    tb_stim_option("zero_pivot", -1.0);
+  end
+endtask
+
+// irc is a descriptor field, so the modes alternate by symbol. The carriers
+// run in opposite phase and the source never pauses, so consecutive packets
+// on the stream alternate too.
+task automatic test_irc_alternate();
+  int pushed[CARRIERS];
+  set_sink(75);
+  for (int c = 0; c < CARRIERS; c++) pushed[c] = 0;
+  tb_stim_option("snr_db", 25.0);
+  tb_stim_option("inr_db", 20.0);
+  for (int s = 0; s < 10; s++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      desc_s d = irc_desc(s, s % 3 == 0 ? 36 : 24, s % 3 == 0 ? 12 : 4, (s + c) % 2);
+      wait_queue_room(c, pushed[c], DESC_DEPTH);
+      push_ok(c, d);
+      pushed[c]++;
+      send(c, d);
+    end
+  drain();
+  tb_stim_option("inr_db", PURE_NOISE);
+endtask
+
+function automatic int plusarg_int(string name, int fallback);
+  int value = fallback;
+  void'($value$plusargs({name, "=%d"}, value));
+  return value;
+endfunction
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -902,12 +1121,25 @@ task automatic run_test(input string name);
     "abort": test_abort();
     "robust": test_robust();
     "corner": test_corner();
-    "perf": perf_run(CARRIERS, 6, 256, MAX_QAM_BITS, SMALL ? 0.25 : 0.5, 1'b1, 0);
-    "perf_clean": perf_run(CARRIERS, 6, 256, MAX_QAM_BITS, SMALL ? 0.25 : 0.5, 1'b0, 0);
+    "perf": perf_run(CARRIERS, 6, 256, MAX_QAM_BITS, LINE_RATE, '{PURE_NOISE}, 0);
+    "perf_clean": perf_run(CARRIERS, 6, 256, MAX_QAM_BITS, LINE_RATE, '{40.0}, 0);
     // R9 and R10: 1,000 easy REs, then pure noise in the same symbol. A list
     // of one leaf lets the clean REs finish early and fill the surplus.
-    "easy_noise": perf_run(1, 1, 3000, MAX_QAM_BITS, SMALL ? 0.25 : 0.5, 1'b0, 1000, 1);
+    "easy_noise": perf_run(1, 1, 3000, MAX_QAM_BITS, LINE_RATE, '{40.0}, 1000, 1);
+    "easy_noise_full":
+    perf_run(CARRIERS, 1, MAX_SC, MAX_QAM_BITS, LINE_RATE, '{40.0}, 1000, 1, plusarg_int("IRC", 0));
+    "perf_full":
+    perf_run(CARRIERS, plusarg_int("SYMBOLS", 4), MAX_SC, MAX_QAM_BITS, LINE_RATE, '{PURE_NOISE}, 0,
+             LEAF_MAX, plusarg_int("IRC", 0));
+    "snr_sweep":
+    perf_run(CARRIERS, 10, plusarg_int("RE", MAX_SC), MAX_QAM_BITS, LINE_RATE,
+             '{-5.0, 0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0, 35.0, 40.0}, 0, LEAF_MAX,
+             plusarg_int("IRC", 0));
     "hol_drain": test_hol_drain();
+    "robust_full": test_robust_full();
+    "irc_interferer": test_irc_interferer();
+    "irc_zero_pivot": test_irc_zero_pivot();
+    "irc_alternate": test_irc_alternate();
     "abort_in_flight": test_abort_in_flight();
     "header_closes": test_header_closes();
     "header_tlast": test_header_tlast();

@@ -568,8 +568,8 @@ endtask
 
 // THROUGHPUT AND LATENCY
 // No sink stalls and a paced source. TREADY must stay high, and every RE's
-// LLRs leave within the latency target of its last input beat. Symbol s of
-// every carrier is sent at snr_db[s mod size], where PURE_NOISE gives REs
+// LLRs leave within the latency target of its last input beat. Packet k, in
+// the order sent, is at snr_db[k mod size], where PURE_NOISE gives REs
 // without signal.
 localparam real PURE_NOISE = -1000.0;
 
@@ -592,7 +592,7 @@ task automatic perf_run(input int carriers, input int symbols, input int num_re,
   for (int s = 0; s < symbols; s++)
     for (int c = 0; c < carriers; c++) begin
       desc_s d = make_desc(s % 14, num_re, MAX_LAYERS, 4, qam, group);
-      real snr = snr_db[s%snr_db.size()];
+      real snr = snr_db[(s*carriers+c)%snr_db.size()];
       d.cap  = 64;
       d.list = list;
       d.irc  = irc;
@@ -899,35 +899,39 @@ endtask
 // Carrier 0 takes the mix and carrier 1 clean traffic, both at line rate with
 // no sink stalls. Every packet is drawn from its own seed, so the second pass
 // can send carrier 1's packets alone and compare its output beat for beat.
-task automatic robust_full_pass(input bit mixed, input int symbols, output int sizes[2][$]);
+// The second pass runs the source flat out, which also shows that the LLRs
+// do not depend on timing.
+task automatic robust_full_pass(input bit mixed, input int symbols, input int num_re,
+                                output int sizes[2][$]);
   int pushed[CARRIERS];
   for (int c = 0; c < CARRIERS; c++) begin
     pushed[c] = 0;
     sizes[c].delete();
   end
   set_sink(100);
-  src_re_rate = LINE_RATE;
+  src_re_rate = mixed ? LINE_RATE : 0.0;
   src_tokens = 0.0;
   src_ready_low_cycles = 0;
   src_measure = 1'b1;
   for (int s = 0; s < symbols; s++)
     for (int c = 0; c < CARRIERS; c++) begin
-      desc_s d = make_desc(s, MAX_SC, MAX_LAYERS, 4, 4, 4);
+      desc_s d = make_desc(s, num_re, MAX_LAYERS, 4, 4, 4);
       int err = ERR_NONE, arg = 0;
       if (!mixed && c == 0) continue;
-      d.irc = s % 2;
+      // The symbol with sigma squared of zero has irc=0, so the header carries it
+      d.irc = (s + 1) % 2;
       d.cap = 64;
       tb_stim_seed(64'(500 + 16 * c + s));
       tb_stim_option("snr_db", 20.0);
       if (c == 0) begin
         tb_stim_option("sat_frac", 0.02);
         tb_stim_option("rank2_frac", MAX_LAYERS == 4 ? 0.01 : 0.0);
-        tb_stim_option("sigma2_zero", s == 2 ? 1.0 : 0.0);
-        if (s == 1) begin
+        tb_stim_option("sigma2_zero", s == 1 ? 1.0 : 0.0);
+        if (s == 0) begin
           err = ERR_TRUNCATE;
-          arg = 700;
+          arg = num_re / 4;  // half of the RE beats
         end
-        if (s == 3) begin
+        if (s == 2) begin
           err = ERR_OVERLONG;
           arg = 3;
         end
@@ -968,22 +972,23 @@ task automatic test_robust_full();
   int other = CARRIERS - 1;
   beat_s first[$];
   int sizes[2][$];
-  int symbols = plusarg_int("SYMBOLS", 4);
+  int symbols = plusarg_int("SYMBOLS", 3);
+  int num_re = plusarg_int("RE", MAX_SC);
   int framing;
   if (CARRIERS < 2) begin
     error("robust_full needs the two-carrier build");
     return;
   end
   record_beats = 1'b1;
-  robust_full_pass(1'b1, symbols, sizes);
+  robust_full_pass(1'b1, symbols, num_re, sizes);
   final_checks();
   apb_read_mask(tb_reg_addr("CNT_FRAMING", 0), -1, framing);
-  if (symbols >= 4 && framing != 2)
+  if (symbols >= 3 && framing != 2)
     error($sformatf("carrier 0 CNT_FRAMING %0d, expected 2 (truncated and overlong)", framing));
   first = recorded[other];
   reset_dut(4);
   recorded[other].delete();
-  robust_full_pass(1'b0, symbols, sizes);
+  robust_full_pass(1'b0, symbols, num_re, sizes);
   if (first.size() != recorded[other].size())
     error($sformatf(
           "carrier %0d: %0d beats beside the mix, %0d in the clean run", other, first.size(), recorded[other].size()
@@ -1132,7 +1137,7 @@ task automatic run_test(input string name);
     perf_run(CARRIERS, plusarg_int("SYMBOLS", 4), MAX_SC, MAX_QAM_BITS, LINE_RATE, '{PURE_NOISE}, 0,
              LEAF_MAX, plusarg_int("IRC", 0));
     "snr_sweep":
-    perf_run(CARRIERS, 10, plusarg_int("RE", MAX_SC), MAX_QAM_BITS, LINE_RATE,
+    perf_run(CARRIERS, 10 / CARRIERS, plusarg_int("RE", MAX_SC), MAX_QAM_BITS, LINE_RATE,
              '{-5.0, 0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0, 35.0, 40.0}, 0, LEAF_MAX,
              plusarg_int("IRC", 0));
     "hol_drain": test_hol_drain();

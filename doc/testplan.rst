@@ -65,7 +65,8 @@ Benches and make targets
      - The short tests of ``dv/tests/cases/tests.txt`` on both builds
    * - Top level, long
      - ``make test-long``
-     - Long random and stall runs on further seeds
+     - Long random and stall runs on further seeds, and the line-rate and
+       robustness runs over full symbols
    * - Coverage
      - ``make coverage``
      - Short top-level tests and the unit benches with line, branch and
@@ -153,6 +154,37 @@ logs, for example ``abort.large``.
    * - ``hol_drain``
      - large
      - Sink held off for 1,500 cycles, then at least 51 REs in 64 cycles
+   * - ``perf_full``
+     - both
+     - As ``perf`` over four 3,276-RE symbols per carrier, group 4, cap 64,
+       full list and 4 rx, with ``+IRC=0`` or ``+IRC=1`` (long). The short
+       list runs one symbol per carrier at irc=1
+   * - ``easy_noise_full``
+     - large
+     - As ``easy_noise`` with a 3,276-RE symbol on each carrier (long)
+   * - ``snr_sweep``
+     - both
+     - Ten 3,276-RE symbols at line rate from -5 to 40 dB in 5 dB steps,
+       alternating between the carriers. Criteria as ``perf`` (long)
+   * - ``robust_full``
+     - large
+     - The robustness mix on carrier 0 at line rate over three 3,276-RE
+       symbols, with clean symbols on carrier 1. A second run from reset
+       sends carrier 1's packets alone with the source unpaced, and carrier
+       1's output must match the first run beat for beat (long)
+   * - ``irc_interferer``
+     - both
+     - irc=1 with one interferer 30 dB above the noise, the covariance beats
+       carrying the true interference-plus-noise covariance
+   * - ``irc_zero_pivot``
+     - both
+     - A covariance with the row and column of one antenna cleared, for
+       each antenna, and an all-zero covariance. Each must set the pivot
+       cause of ``IRQ_STATUS``, and white noise or irc=0 must leave it clear
+   * - ``irc_alternate``
+     - both
+     - irc=0 and irc=1 alternating from symbol to symbol, in opposite phase
+       on the two carriers, with an interferer 20 dB above the noise
 
 Features
 --------
@@ -198,7 +230,8 @@ labels in ``dv/coverage/tbr_cover.sv``.
      - ``robust``, ``random``, ``test-llr``
      - ``c_sat_re``, ``c_sat_attenuated``
    * - Cholesky whitening with a diagonal-loading floor
-     - ``random`` (irc=1 with interferers), ``robust``
+     - ``irc_interferer``, ``irc_zero_pivot``, ``irc_alternate``,
+       ``random`` (irc=1 with interferers), ``robust``
      - ``c_pivot_floor``
    * - Sorted MMSE QR, sigma squared floor, rank flags
      - ``test-qr``, ``robust``
@@ -225,10 +258,11 @@ labels in ``dv/coverage/tbr_cover.sv``.
      - ``random``, ``stall``
      - ``c_in_backpressure``
    * - Throughput and latency targets
-     - ``perf``, ``perf_clean``, ``easy_noise``
+     - ``perf``, ``perf_clean``, ``easy_noise``, ``perf_full``,
+       ``easy_noise_full``, ``snr_sweep``
      - ``c_cap_shrunk``
    * - Robustness mix
-     - ``robust``
+     - ``robust``, ``robust_full``
      - ``c_truncated``, ``c_overlong``, ``c_sat_re``, ``c_rank_flag``
 
 Corner cases
@@ -373,11 +407,11 @@ Design review cases
      - ``c_reset_mid_traffic``, ``c_orphan``, ``c_block_framing``
    * - R9
      - Easy stretch at maximum surplus, then pure noise
-     - ``easy_noise``
+     - ``easy_noise``, ``easy_noise_full``
      - ``c_surplus_max``, ``c_cap_shrunk``
    * - R10
      - Periodic cap hits at 0.5 RE a cycle
-     - ``perf``
+     - ``perf``, ``perf_full``
      - ``c_cap_shrunk``
    * - R11
      - Head-of-line drain at full rate
@@ -393,7 +427,7 @@ Design review cases
      -
    * - S3
      - Consecutive noise symbols, one unrefunded slot per RE
-     - ``perf``
+     - ``perf``, ``perf_full``
      - ``c_cap_shrunk``
    * - S4
      - Engine accepts an RE only when it can start it
@@ -486,3 +520,36 @@ The remaining missed lines are the abort of a symbol during its close-out
 and an abort between a header and its queue lookup in tbr_ing, a refund in
 tbr_disp_pool for the slot being looked up in the same cycle, the
 reciprocal clamp in tbr_irc_factor and one reciprocal square root entry.
+
+Line rate measurements
+----------------------
+
+The line-rate tests (``perf``, ``perf_clean``, ``easy_noise``, ``perf_full``,
+``easy_noise_full`` and ``snr_sweep``) pace the source at 0.5 RE a cycle in
+the large build and 0.25 in the small build, and the sink never stalls. A
+run fails when ``TREADY`` is low in any cycle between the first and the last
+source beat, or when any RE leaves more than 1,024 cycles after its last
+input beat. An RE leaves when the output beat with its last LLR byte is
+accepted. Every beat is also compared with the model, as in every other
+test.
+
+Two further figures are printed and are not pass criteria:
+
+- Engine slots lost. tbr_disp takes one RE per record from tbr_rot
+  (``lat_valid`` and ``lat_ready`` in tbr_top) and hands it to an engine
+  (``load_valid``) or to the bypass (``bypass_valid`` and ``bypass_ready``).
+  REs of one carrier leave in the order they came, so the testbench knows
+  each RE's time in tbr_disp. The shortest time of the run is taken as the
+  unit's own pipeline, and an RE waits from that point until it is loaded.
+  In every cycle in which at least one RE waits, each engine with
+  ``o_load_ready`` high and ``i_load_valid`` low counts one lost slot,
+  because its idle context passes stage 1 without a job.
+- Result buffer waits. The cycles in which ``result_wait`` of an engine
+  (``dut.g_engine[e].u_srch.result_wait``) is high, summed over the
+  engines. Each is one pass of a stopped thread that found its engine's
+  result buffer full.
+
+The figures below come from runs of single tests on seed 1, each started as
+``make test-long`` or ``make test-top`` starts it (``build/tb/<build>/Vtbr_tb
++TEST=<test> <plusargs>``). Latency is in cycles from the last input beat of
+an RE.

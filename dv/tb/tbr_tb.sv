@@ -696,9 +696,10 @@ module tbr_tb;
     for (int c = 0; c < CARRIERS; c++)
     if (disp_enter[c].size() != 0)
       error($sformatf("carrier %0d: %0d REs never left tbr_disp", c, disp_enter[c].size()));
-    $display("MEASURED %s: %0d REs through tbr_disp, fastest %0d cycles, wait beyond it worst %0d mean %.2f cycles",
-             label, disp_span_enter.size(), fastest, worst,
-             real'(extra_total) / real'(disp_span_enter.size() > 0 ? disp_span_enter.size() : 1));
+    $display(
+        "MEASURED %s: %0d REs through tbr_disp, fastest %0d cycles, wait beyond it worst %0d mean %.2f cycles",
+        label, disp_span_enter.size(), fastest, worst,
+        real'(extra_total) / real'(disp_span_enter.size() > 0 ? disp_span_enter.size() : 1));
     $display(
         "MEASURED %s: %0d engine slots lost in %0d cycles with an RE waiting, %0d idle engine slots in %0d cycles",
         label, lost, wait_cycles, idle_total, cycles);

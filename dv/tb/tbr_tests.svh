@@ -592,7 +592,7 @@ task automatic perf_run(input int carriers, input int symbols, input int num_re,
   for (int s = 0; s < symbols; s++)
     for (int c = 0; c < carriers; c++) begin
       desc_s d = make_desc(s % 14, num_re, MAX_LAYERS, 4, qam, group);
-      real snr = snr_db[(s*carriers+c)%snr_db.size()];
+      real   snr = snr_db[(s*carriers+c)%snr_db.size()];
       d.cap  = 64;
       d.list = list;
       d.irc  = irc;
@@ -609,7 +609,7 @@ task automatic perf_run(input int carriers, input int symbols, input int num_re,
   src_measure = 1'b0;
   drain();
   engine_measure = 1'b0;
-  src_beat_rate = 0.0;
+  src_beat_rate  = 0.0;
 
   for (int c = 0; c < CARRIERS; c++)
     for (int i = 0; tbr_dpi_model_re_flags(model, c, i, sat, rank, cap, pos) != 0; i++) begin
@@ -991,7 +991,10 @@ task automatic test_robust_full();
   robust_full_pass(1'b0, symbols, num_re, sizes);
   if (first.size() != recorded[other].size())
     error($sformatf(
-          "carrier %0d: %0d beats beside the mix, %0d in the clean run", other, first.size(), recorded[other].size()
+          "carrier %0d: %0d beats beside the mix, %0d in the clean run",
+          other,
+          first.size(),
+          recorded[other].size()
           ));
   foreach (first[k])
     if (k < recorded[other].size() && !beats_equal(first[k], recorded[other][k]))
@@ -1025,8 +1028,10 @@ task automatic pivot_cause(input int c, input bit want, input string what);
   drain();
   apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), bit_mask, value);
   if (((value & bit_mask) != 0) != want)
-    error($sformatf("carrier %0d pivot cause %0d after %s, expected %0d", c,
-                    (value & bit_mask) != 0, what, want));
+    error(
+        $sformatf(
+        "carrier %0d pivot cause %0d after %s, expected %0d", c, (value & bit_mask) != 0, what, want
+        ));
   apb_write(tb_reg_addr("IRQ_STATUS", 0), bit_mask);
 endtask
 
@@ -1138,8 +1143,8 @@ task automatic run_test(input string name);
              LEAF_MAX, plusarg_int("IRC", 0));
     "snr_sweep":
     perf_run(CARRIERS, 10 / CARRIERS, plusarg_int("RE", MAX_SC), MAX_QAM_BITS, LINE_RATE,
-             '{-5.0, 0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0, 35.0, 40.0}, 0, LEAF_MAX,
-             plusarg_int("IRC", 0));
+             '{-5.0, 0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0, 35.0, 40.0}, 0, LEAF_MAX, plusarg_int(
+             "IRC", 0));
     "hol_drain": test_hol_drain();
     "robust_full": test_robust_full();
     "irc_interferer": test_irc_interferer();

@@ -553,3 +553,111 @@ The figures below come from runs of single tests on seed 1, each started as
 ``make test-long`` or ``make test-top`` starts it (``build/tb/<build>/Vtbr_tb
 +TEST=<test> <plusargs>``). Latency is in cycles from the last input beat of
 an RE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 12 10 14 10 10 10
+
+   * - Test and plusargs
+     - Build
+     - Target
+     - REs
+     - Latency, worst and mean
+     - Slots lost
+     - Result buffer waits
+     - TREADY low
+   * - ``perf_full``
+     - large
+     - ``test-long``
+     - 26,208
+     - 594, 577.2
+     - 1,504
+     - 141
+     - 0
+   * - ``perf_full +IRC=1``
+     - large
+     - ``test-long``
+     - 26,208
+     - 603, 585.7
+     - 1,504
+     - 141
+     - 0
+   * - ``perf_full +SYMBOLS=1 +IRC=1``
+     - large
+     - ``test-top``
+     - 6,552
+     - 599, 585.6
+     - 427
+     - 48
+     - 0
+   * - ``perf_full``
+     - small
+     - ``test-long``
+     - 13,104
+     - 365, 349.0
+     - 11
+     - 0
+     - 0
+   * - ``perf_full +IRC=1``
+     - small
+     - ``test-long``
+     - 13,104
+     - 374, 357.0
+     - 11
+     - 0
+     - 0
+   * - ``perf_full +SYMBOLS=1 +IRC=1``
+     - small
+     - ``test-top``
+     - 3,276
+     - 370, 356.9
+     - 4
+     - 0
+     - 0
+   * - ``easy_noise_full``
+     - large
+     - ``test-long``
+     - 6,552
+     - 668, 586.6
+     - 1,700
+     - 84
+     - 0
+   * - ``snr_sweep``
+     - large
+     - ``test-long``
+     - 32,760
+     - 609, 575.2
+     - 1,101
+     - 137
+     - 0
+   * - ``snr_sweep``
+     - small
+     - ``test-long``
+     - 32,760
+     - 360, 345.8
+     - 0
+     - 0
+     - 0
+
+Every run passed, so both builds hold the throughput and latency targets
+over full symbols at irc=0 and irc=1. On pure noise the large build spends
+all but a few REs at their cap, and an RE waits at most 9 cycles longer in
+tbr_disp than the fastest one. The lost slots fall in cycles where several
+engines are ready at once, because tbr_disp loads one RE a cycle. In
+``easy_noise_full`` the bonus caps after the easy stretch ask for more
+engine slots than the line delivers, so the noise REs queue in tbr_disp for
+up to 84 cycles beyond the fastest (25 cycles on average). A carrier held
+at most 95 reorder slots there, so the reorder window never stalled the
+pool. The small build never filled a result buffer.
+
+``robust_full`` passed as well. In the mixed run carrier 0 counted 2
+framing errors, 171 saturated REs, 16 rank-deficient groups and 8,010 cap
+hits, all equal to the model, and carrier 1's 4,914 beats matched its own
+run alone. ``TREADY`` was low for 2,906 cycles of the mixed run, mostly
+while the truncated symbol was closed out at one erased RE a cycle. This
+test does not require ``TREADY`` to stay high.
+
+The long runs above took 2 to 12 minutes each on a shared machine, the large
+``perf_full``, ``snr_sweep`` and ``robust_full`` about 11 to 12 minutes.
+They were run one by one as listed and not yet through ``make test-long`` as
+a whole.

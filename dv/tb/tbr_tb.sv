@@ -625,6 +625,9 @@ module tbr_tb;
   int disp_span_enter[$];
   int disp_span_leave[$];
   longint result_wait_passes = 0;
+  int slots_held[CARRIERS];  // loaded or bypassed, less the slots tbr_egr freed
+  int slots_held_max[CARRIERS];
+  bit window_full[$];  // a carrier held every reorder slot but one, by measured cycle
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine_probe
     assign result_wait[e] = dut.g_engine[e].u_srch.result_wait;
@@ -637,12 +640,21 @@ module tbr_tb;
     end
     disp_span_enter.push_back(disp_enter[c].pop_front());
     disp_span_leave.push_back(now);
+    slots_held[c]++;
   endfunction
 
   always @(posedge clk) begin
     int now;
+    bit full;
     if (rst_n && engine_measure) begin
-      now = engine_idle.size();
+      now  = engine_idle.size();
+      full = 1'b0;
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (dut.slot_free[c]) slots_held[c]--;
+        if (slots_held[c] > slots_held_max[c]) slots_held_max[c] = slots_held[c];
+        if (slots_held[c] >= REORDER_DEPTH - 1) full = 1'b1;
+      end
+      window_full.push_back(full);
       engine_idle.push_back($countones(dut.load_ready & ~dut.load_valid));
       result_wait_passes += longint'($countones(result_wait));
       if (dut.lat_valid && dut.lat_ready) begin
@@ -659,7 +671,12 @@ module tbr_tb;
     engine_idle.delete();
     disp_span_enter.delete();
     disp_span_leave.delete();
-    for (int c = 0; c < CARRIERS; c++) disp_enter[c].delete();
+    window_full.delete();
+    for (int c = 0; c < CARRIERS; c++) begin
+      disp_enter[c].delete();
+      slots_held[c] = 0;
+      slots_held_max[c] = 0;
+    end
     result_wait_passes = 0;
   endfunction
 
@@ -668,7 +685,7 @@ module tbr_tb;
   // unloaded in cycles where at least one RE waits.
   function automatic void engine_report(string label);
     int cycles = engine_idle.size();
-    int fastest = -1, worst = 0, waiting = 0, wait_cycles = 0;
+    int fastest = -1, worst = 0, waiting = 0, wait_cycles = 0, wait_full = 0, held_max = 0;
     longint lost = 0, idle_total = 0, extra_total = 0;
     int delta[] = new[cycles + 1];
     foreach (delta[k]) delta[k] = 0;
@@ -691,6 +708,7 @@ module tbr_tb;
       if (waiting > 0) begin
         wait_cycles++;
         lost += longint'(engine_idle[t]);
+        if (window_full[t]) wait_full++;
       end
     end
     for (int c = 0; c < CARRIERS; c++)
@@ -705,6 +723,11 @@ module tbr_tb;
         label, lost, wait_cycles, idle_total, cycles);
     $display("MEASURED %s: %0d thread passes waited on a full result buffer", label,
              result_wait_passes);
+    for (int c = 0; c < CARRIERS; c++)
+    if (slots_held_max[c] > held_max) held_max = slots_held_max[c];
+    $display(
+        "MEASURED %s: at most %0d reorder slots held, %0d waiting cycles with %0d or more held",
+        label, held_max, wait_full, REORDER_DEPTH - 1);
   endfunction
 
   // APB DRIVER

@@ -548,6 +548,9 @@ Two further figures are printed and are not pass criteria:
   (``dut.g_engine[e].u_srch.result_wait``) is high, summed over the
   engines. Each is one pass of a stopped thread that found its engine's
   result buffer full.
+- Reorder slots held. Per carrier, the REs loaded or bypassed less the
+  slots that tbr_egr freed (``slot_free``). The largest count is printed,
+  with the waiting cycles in which a carrier held 127 slots or more.
 
 The figures below come from runs of single tests on seed 1, each started as
 ``make test-long`` or ``make test-top`` starts it (``build/tb/<build>/Vtbr_tb
@@ -642,8 +645,9 @@ an RE.
 Every run passed, so both builds hold the throughput and latency targets
 over full symbols at irc=0 and irc=1. On pure noise the large build spends
 all but a few REs at their cap, and an RE waits at most 9 cycles longer in
-tbr_disp than the fastest one. The lost slots fall in cycles where several
-engines are ready at once, because tbr_disp loads one RE a cycle. In
+tbr_disp than the fastest one. tbr_disp loads at most one RE a cycle, and
+in the runs that count it (the short ``perf_full`` and ``easy_noise_full``)
+every lost slot fell in a cycle in which another engine was loaded. In
 ``easy_noise_full`` the bonus caps after the easy stretch ask for more
 engine slots than the line delivers, so the noise REs queue in tbr_disp for
 up to 84 cycles beyond the fastest (25 cycles on average). A carrier held

@@ -628,6 +628,7 @@ module tbr_tb;
   int slots_held[CARRIERS];  // loaded or bypassed, less the slots tbr_egr freed
   int slots_held_max[CARRIERS];
   bit window_full[$];  // a carrier held every reorder slot but one, by measured cycle
+  bit engine_loaded[$];  // an engine was loaded, by measured cycle
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine_probe
     assign result_wait[e] = dut.g_engine[e].u_srch.result_wait;
@@ -655,6 +656,7 @@ module tbr_tb;
         if (slots_held[c] >= REORDER_DEPTH - 1) full = 1'b1;
       end
       window_full.push_back(full);
+      engine_loaded.push_back(dut.load_valid != '0);
       engine_idle.push_back($countones(dut.load_ready & ~dut.load_valid));
       result_wait_passes += longint'($countones(result_wait));
       if (dut.lat_valid && dut.lat_ready) begin
@@ -672,6 +674,7 @@ module tbr_tb;
     disp_span_enter.delete();
     disp_span_leave.delete();
     window_full.delete();
+    engine_loaded.delete();
     for (int c = 0; c < CARRIERS; c++) begin
       disp_enter[c].delete();
       slots_held[c] = 0;
@@ -686,7 +689,7 @@ module tbr_tb;
   function automatic void engine_report(string label);
     int cycles = engine_idle.size();
     int fastest = -1, worst = 0, waiting = 0, wait_cycles = 0, wait_full = 0, held_max = 0;
-    longint lost = 0, idle_total = 0, extra_total = 0;
+    longint lost = 0, lost_unloaded = 0, idle_total = 0, extra_total = 0;
     int delta[] = new[cycles + 1];
     foreach (delta[k]) delta[k] = 0;
     foreach (disp_span_enter[k])
@@ -709,6 +712,7 @@ module tbr_tb;
         wait_cycles++;
         lost += longint'(engine_idle[t]);
         if (window_full[t]) wait_full++;
+        if (!engine_loaded[t]) lost_unloaded += longint'(engine_idle[t]);
       end
     end
     for (int c = 0; c < CARRIERS; c++)
@@ -721,6 +725,8 @@ module tbr_tb;
     $display(
         "MEASURED %s: %0d engine slots lost in %0d cycles with an RE waiting, %0d idle engine slots in %0d cycles",
         label, lost, wait_cycles, idle_total, cycles);
+    $display("MEASURED %s: %0d of the lost slots in cycles that loaded no engine", label,
+             lost_unloaded);
     $display("MEASURED %s: %0d thread passes waited on a full result buffer", label,
              result_wait_passes);
     for (int c = 0; c < CARRIERS; c++)

@@ -582,7 +582,7 @@ task automatic perf_run(input int carriers, input int symbols, input int num_re,
   int group = 4;
   for (int c = 0; c < CARRIERS; c++) pushed[c] = 0;
   set_sink(100);
-  // Beats of one group over its REs, two channel beats and two covariance beats included
+  // Channel, covariance and RE beats of a group, over its REs
   src_beat_rate = re_rate * real'(2 + 2 * irc + (group + 1) / 2) / real'(group);
   src_ready_low_cycles = 0;
   src_stall_cycles = 0;

@@ -183,12 +183,13 @@ static void channel_beats(const stim_group *g, int group_index, int carrier) {
   emit(words + 8, 0, 1, group_index, carrier, 0);
 }
 
-/* Upper triangle of n0 I + g g^H in squared input LSB. The zero_pivot option
- * clears one antenna's row and column, so that its Cholesky pivot is exactly
- * zero whatever the arithmetic. */
+/* Upper triangle of n0 I + g g^H in squared input LSB, scaled like sigma
+ * squared in the header. The zero_pivot option clears one antenna's row and
+ * column, so that its Cholesky pivot is exactly zero whatever the
+ * arithmetic. */
 static void covariance_beats(const stim_group *g, int rx, int group_index, int carrier) {
   static const int pairs[6][2] = {{0, 1}, {0, 2}, {0, 3}, {1, 2}, {1, 3}, {2, 3}};
-  double scale = STIM_AMP * STIM_AMP;
+  double scale = STIM_AMP * STIM_AMP / pow(4.0, opt.exponent);
   uint32_t words[16] = {0};
   int cleared = opt.zero_pivot - 1;
   for (int r = 0; r < STIM_RX; r++) {

@@ -533,7 +533,7 @@ input beat. An RE leaves when the output beat with its last LLR byte is
 accepted. Every beat is also compared with the model, as in every other
 test.
 
-Two further figures are printed and are not pass criteria:
+Three further figures are printed and are not pass criteria:
 
 - Engine slots lost. tbr_disp takes one RE per record from tbr_rot
   (``lat_valid`` and ``lat_ready`` in tbr_top) and hands it to an engine
@@ -664,4 +664,5 @@ test does not require ``TREADY`` to stay high.
 The long runs above took 2 to 12 minutes each on a shared machine, the large
 ``perf_full``, ``snr_sweep`` and ``robust_full`` about 11 to 12 minutes.
 They were run one by one as listed and not yet through ``make test-long`` as
-a whole.
+a whole. ``make test-top`` passed all 47 short tests in 15 minutes on two
+shared cores, including a rebuild of the small testbench.

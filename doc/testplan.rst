@@ -646,8 +646,8 @@ Every run passed, so both builds hold the throughput and latency targets
 over full symbols at irc=0 and irc=1. On pure noise the large build spends
 all but a few REs at their cap, and an RE waits at most 9 cycles longer in
 tbr_disp than the fastest one. tbr_disp loads at most one RE a cycle, and
-in the runs that count it (the short ``perf_full`` and ``easy_noise_full``)
-every lost slot fell in a cycle in which another engine was loaded. In
+in ``perf_full`` at irc=0, its short variant and ``easy_noise_full`` every
+lost slot fell in a cycle in which another engine was loaded. In
 ``easy_noise_full`` the bonus caps after the easy stretch ask for more
 engine slots than the line delivers, so the noise REs queue in tbr_disp for
 up to 84 cycles beyond the fastest (25 cycles on average). A carrier held
@@ -661,8 +661,9 @@ run alone. ``TREADY`` was low for 2,906 cycles of the mixed run, mostly
 while the truncated symbol was closed out at one erased RE a cycle. This
 test does not require ``TREADY`` to stay high.
 
-The long runs above took 2 to 12 minutes each on a shared machine, the large
-``perf_full``, ``snr_sweep`` and ``robust_full`` about 11 to 12 minutes.
+The long runs above took 2 to 12 minutes each on a shared machine. The large
+``perf_full``, ``snr_sweep`` and ``robust_full`` took 11 to 12 minutes under
+heavy load and 5 to 6 minutes under light load.
 They were run one by one as listed and not yet through ``make test-long`` as
 a whole. ``make test-top`` passed all 47 short tests in 15 minutes on two
 shared cores, including a rebuild of the small testbench.

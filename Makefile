@@ -7,7 +7,26 @@ TEST_TIMEOUT ?= 900
 # The large top generates about 100 MB of C++, which gcc compiles in a few
 # minutes at -O0 and in far longer with optimization.
 TB_OPT ?= -O0
-JOBS ?= $(shell n=$$(nproc); [ $$n -gt 2 ] && n=2; echo $$n)
+# One job per core, and at most one per 3 GB, because a large-build compile
+# job can take that much. Unit benches build with two jobs each.
+ifeq ($(origin JOBS),undefined)
+JOBS := $(shell n=$$(nproc); m=$$(awk '/^MemTotal/ { print int($$2 / 3000000) }' /proc/meminfo); \
+	[ $$m -ge 1 ] || m=1; [ $$n -gt $$m ] && n=$$m; echo $$n)
+endif
+UNIT_JOBS := $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] || n=1; echo $$n)
+PYTHON ?= python3
+
+# COMPILER CACHE
+# Mutant copies build in subfolders of this tree, so the base folder makes
+# their compile lines match those of the unmodified build. Settings given by
+# a calling make win.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 BUILDS := large small
 TOP := tbr_top
@@ -28,40 +47,69 @@ TB_CFLAGS := -O2 -std=gnu11 -Wall -Iinclude -Idv/model -I$(TB_DIR) \
 # Random initial state everywhere, assertions on. RTL warnings are fatal in
 # lint, where each waiver has its reason, and only logged here. The C side is
 # built by gcc as C into one library, because Verilator would compile it as
-# C++.
+# C++. Output files are not grouped, so a one-line RTL change recompiles one
+# or two files and the compiler cache serves the rest.
 VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique -Wall -Wno-fatal --timing --binary \
-	--timescale 1ns/1ps \
+	--timescale 1ns/1ps --output-groups 0 \
 	--build-jobs $(JOBS) -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# The top-level testbench is built with line, branch and cover-point coverage,
+# so make test leaves the data that make coverage reports. COVERAGE=0 gives a
+# plain build for quicker iteration.
+COVERAGE ?= 1
+COV_SV := dv/coverage/tbr_cover.vlt dv/coverage/tbr_cover.sv
+TB_COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(COV_SV))
 
 UNIT_TESTS :=
 -include dv/*/unit.mk
 include syn/syn.mk
 
-.PHONY: all lint elab test test-top test-long ci clean mutants $(addprefix lint-,$(BUILDS)) \
-	$(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS)) filelist-check
+CI_STAGES := lint elab formal test coverage mutants
+
+.PHONY: all lint elab test test-units test-top test-long ci clean mutants \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS)) \
+	filelist-check tb ci-tb $(addprefix ci-,$(CI_STAGES))
 
 all: ci
 
-# Every mutant of dv/mutants/mutants.tsv against its test, outside CI
-mutants:
-	bash dv/mutants/run.sh -j $(JOBS)
+# Every mutant of dv/mutants/mutants.tsv, each on a copy of the tree
+mutants: tb-small
+	@JOBS=$(JOBS) bash dv/mutants/run.sh -j $(JOBS)
 
-# Every stage runs even when an earlier one fails, so one run shows them all
-# The closing line counts the tests and, as failures, any other stage that failed
+# CI
+# The stages run side by side, each into its own log, and every stage runs
+# even when another fails. Coverage reads the data that the test stage leaves,
+# and the mutant copies start once the unmodified testbench has filled the
+# compiler cache. The closing line counts the tests and, as failures, any
+# other stage that failed.
 ci:
-	@mkdir -p $(BUILD); status=0; stages_failed=0; \
-	for stage in lint test elab formal; do \
-	  $(MAKE) --no-print-directory $$stage 2>&1 | tee $(BUILD)/ci-$$stage.log; \
-	  if [ $${PIPESTATUS[0]} -ne 0 ]; then \
+	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/*; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(words $(CI_STAGES)) $(addprefix ci-,$(CI_STAGES)) || true; \
+	status=0; stages_failed=0; \
+	for stage in $(CI_STAGES); do \
+	  echo "==== make $$stage ($$(cat $(BUILD)/ci/$$stage.time 2>/dev/null || echo ?) s)"; \
+	  cat $(BUILD)/ci/$$stage.log 2>/dev/null; \
+	  if [ "$$(cat $(BUILD)/ci/$$stage.status 2>/dev/null)" != 0 ]; then \
 	    echo "make $$stage failed"; status=1; \
 	    [ $$stage = test ] || stages_failed=$$((stages_failed+1)); \
 	  fi; \
 	done; \
-	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci-test.log | tail -1); \
+	echo "make ci: $$(( $$(date +%s) - start )) s with JOBS=$(JOBS) on $$(nproc) cores"; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/test.log | tail -1); \
 	passed=$${summary%% passed*}; failed=$${summary#*, }; failed=$${failed%% failed}; \
 	[ -n "$$summary" ] || { passed=0; failed=1; status=1; }; \
 	echo "$$passed passed, $$((failed+stages_failed)) failed"; \
 	exit $$status
+
+# Both testbenches are built before any stage that runs them
+ci-coverage: ci-test
+ci-test ci-mutants: ci-tb
+ci-tb:
+	@$(MAKE) --no-print-directory tb > $(BUILD)/ci/tb.log 2>&1 || true
+
+$(addprefix ci-,$(CI_STAGES)): ci-%:
+	@t0=$$(date +%s); $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; \
+	echo $$? > $(BUILD)/ci/$*.status; echo $$(( $$(date +%s) - t0 )) > $(BUILD)/ci/$*.time
 
 # LINT
 
@@ -108,6 +156,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # TOP-LEVEL TESTBENCH
 
+tb:
+	@$(MAKE) --no-print-directory -k -j 2 $(addprefix tb-,$(BUILDS))
+
 $(addprefix tb-,$(BUILDS)): tb-%: $(BUILD)/tb/%/Vtbr_tb
 	@true
 
@@ -119,15 +170,21 @@ $(BUILD)/tb/libtbc.a: $(TB_C) $(TB_H)
 	done
 	ar rcs $@ $(BUILD)/tb/obj/*.o
 
-$(BUILD)/tb/large/Vtbr_tb: $(RTL) $(TB_SV) $(BUILD)/tb/libtbc.a rtl/tbr_large.f
-$(BUILD)/tb/small/Vtbr_tb: $(RTL) $(TB_SV) $(BUILD)/tb/libtbc.a rtl/tbr_small.f
+# A change of coverage or optimization rebuilds the testbench
+$(BUILD)/tb/flags: FORCE
+	@mkdir -p $(@D); echo '$(TB_OPT) $(TB_COV_FLAGS)' | cmp -s - $@ || echo '$(TB_OPT) $(TB_COV_FLAGS)' > $@
+
+FORCE:
+
+$(BUILD)/tb/large/Vtbr_tb: $(RTL) $(TB_SV) $(COV_SV) $(BUILD)/tb/libtbc.a $(BUILD)/tb/flags rtl/tbr_large.f
+$(BUILD)/tb/small/Vtbr_tb: $(RTL) $(TB_SV) $(COV_SV) $(BUILD)/tb/libtbc.a $(BUILD)/tb/flags rtl/tbr_small.f
 
 $(BUILD)/tb/%/Vtbr_tb:
 	@mkdir -p $(BUILD)/tb/$*
 	rm -f $@
 	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(BUILD)/tb/$* --top-module tbr_tb \
 	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" \
-	  -f rtl/tbr_$*.f -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv \
+	  -f rtl/tbr_$*.f -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv $(TB_COV_FLAGS) \
 	  -o Vtbr_tb > $(BUILD)/tb/$*/build.log 2>&1 || \
 	  { grep -m20 '%Error' $(BUILD)/tb/$*/build.log; tail -5 $(BUILD)/tb/$*/build.log; exit 1; }
 
@@ -136,34 +193,37 @@ $(BUILD)/tb/%/Vtbr_tb:
 run_tests = dv/tb/run_tests.sh $(TEST_LIST) $(1) $(BUILD) $(KNOWN_ISSUES) $(JOBS) $(TEST_TIMEOUT)
 
 test-top:
-	@status=0; for b in $(BUILDS); do $(MAKE) --no-print-directory tb-$$b || status=1; done; \
-	[ $$status -eq 0 ] || echo "testbench build failed, its tests fail"
+	@$(MAKE) --no-print-directory tb || echo "testbench build failed, its tests fail"
 	@$(call run_tests,short)
 
 test-long:
 	@for b in $(BUILDS); do $(MAKE) --no-print-directory tb-$$b || true; done
 	@$(call run_tests,long)
 
-# Unit tests first, then the top level. Every target runs, so the summary
-# counts them all.
+# The unit benches run alongside the top-level tests, their output kept in
+# one log each. Every target runs, so the summary counts them all.
 test:
-	@pass=0; fail=0; known=0; \
-	mkdir -p $(BUILD); unit_status=0; \
+	@mkdir -p $(BUILD)/unit; rm -f $(BUILD)/unit/*.result; \
 	for t in $(UNIT_TESTS); do \
-	  if $(MAKE) --no-print-directory $$t > $(BUILD)/$$t.log 2>&1; then \
-	    echo "PASS  $$t"; pass=$$((pass+1)); \
-	  elif grep -q "^$$t " $(KNOWN_ISSUES) 2>/dev/null; then \
-	    echo "KNOWN $$t (see $(BUILD)/$$t.log)"; known=$$((known+1)); \
-	  else echo "FAIL  $$t (see $(BUILD)/$$t.log)"; fail=$$((fail+1)); unit_status=1; fi; \
-	done; \
-	$(MAKE) --no-print-directory test-top | tee $(BUILD)/test-top.log; top=$${PIPESTATUS[0]}; \
+	  while [ $$(jobs -rp | wc -l) -ge $(UNIT_JOBS) ]; do wait -n; done; \
+	  ( if $(MAKE) --no-print-directory $$t > $(BUILD)/$$t.log 2>&1; then r="PASS  $$t"; \
+	    elif grep -q "^$$t " $(KNOWN_ISSUES) 2>/dev/null; then r="KNOWN $$t (see $(BUILD)/$$t.log)"; \
+	    else r="FAIL  $$t (see $(BUILD)/$$t.log)"; fi; echo "$$r" > $(BUILD)/unit/$$t.result ) & \
+	done > /dev/null; \
+	$(MAKE) --no-print-directory test-top > $(BUILD)/test-top.log 2>&1; top=$$?; \
+	wait; \
+	for t in $(UNIT_TESTS); do cat $(BUILD)/unit/$$t.result 2>/dev/null || echo "FAIL  $$t (no result)"; done \
+	  | tee $(BUILD)/unit/summary.txt; \
+	cat $(BUILD)/test-top.log; \
+	pass=$$(grep -c '^PASS' $(BUILD)/unit/summary.txt); known=$$(grep -c '^KNOWN' $(BUILD)/unit/summary.txt); \
+	fail=$$(grep -c '^FAIL' $(BUILD)/unit/summary.txt); \
 	tp=$$(tail -1 $(BUILD)/test-top.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed.*/\1/p'); \
 	tf=$$(tail -1 $(BUILD)/test-top.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed.*/\2/p'); \
 	tk=$$(tail -2 $(BUILD)/test-top.log | sed -n 's/^\([0-9]*\) known issues failed.*/\1/p'); \
 	[ -n "$$tp" ] || { tp=0; tf=1; top=1; }; \
 	echo "$$((known+$${tk:-0})) known issues failed as listed in $(KNOWN_ISSUES)"; \
 	echo "$$((pass+tp)) passed, $$((fail+tf)) failed"; \
-	[ $$unit_status -eq 0 ] && [ $$top -eq 0 ]
+	[ $$fail -eq 0 ] && [ $$top -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)

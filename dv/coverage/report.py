@@ -71,38 +71,44 @@ def block_lines(body, first):
 def read_exclusions(name, files):
     # One entry a line, tab separated: file pattern, the exact text of the
     # first excluded line, how many lines from it, and the reason. The text
-    # anchors the entry, so an entry whose line moved or changed fails.
+    # anchors the entry, so an entry whose line changed fails, and so does an
+    # entry that no longer covers any measured line.
     excluded = defaultdict(dict)
+    entries = []
     problems = []
     with open(name) as table:
         for number, text in enumerate(table, 1):
             text = text.rstrip("\n")
             if not text.strip() or text.startswith("#"):
                 continue
+            where = f"{name}:{number}"
             fields = text.split("\t")
             if len(fields) != 4 or not fields[3].strip():
-                problems.append(f"{name}:{number}: needs file, line text, count and reason")
+                problems.append(f"{where}: needs file, line text, count and reason")
                 continue
             pattern, anchor, count, reason = fields
             matched = [f for f in files if fnmatch.fnmatch(f, pattern)]
             if not matched:
-                problems.append(f"{name}:{number}: {pattern} matches no measured file")
+                problems.append(f"{where}: {pattern} matches no measured file")
+            chosen = defaultdict(set)
             for path in matched:
                 with open(path) as source:
                     body = [line.strip() for line in source]
                 starts = [k + 1 for k, line in enumerate(body) if line == anchor.strip()]
                 if count == "block":
-                    chosen = set()
                     for first in starts:
-                        chosen |= block_lines(body, first)
+                        chosen[path] |= block_lines(body, first)
                 elif len(starts) == 1:
-                    chosen = range(starts[0], starts[0] + int(count))
-                else:
-                    problems.append(f"{name}:{number}: {len(starts)} lines of {path} read '{anchor}'")
-                    continue
-                for line in chosen:
+                    chosen[path] = set(range(starts[0], starts[0] + int(count)))
+                elif starts or "*" not in pattern:
+                    problems.append(f"{where}: {len(starts)} lines of {path} read '{anchor}'")
+            if matched and not chosen:
+                problems.append(f"{where}: no line of {pattern} reads '{anchor}'")
+            for path, lines in chosen.items():
+                for line in lines:
                     excluded[path][line] = reason
-    return excluded, problems
+            entries.append((where, chosen))
+    return excluded, entries, problems
 
 
 def read_user_points(name):
@@ -117,6 +123,24 @@ def read_user_points(name):
 def plan_points(name):
     with open(name) as plan:
         return sorted(set(re.findall(r"``(c_\w+)``", plan.read())))
+
+
+def check_runs(folder):
+    # Every test that passed must have left its data. A failed test is not
+    # counted, and make test reports it.
+    problems = []
+    summary = os.path.join(folder, "complete")
+    if not os.path.exists(summary):
+        return [f"{folder} holds no finished test run"]
+    with open(summary) as results:
+        for text in results:
+            verdict, _, rest = text.partition(" ")
+            test = rest.strip().split(":")[0]
+            if verdict == "PASS" and not os.path.exists(os.path.join(folder, test + ".dat")):
+                problems.append(f"{test} passed but left no coverage data")
+            elif verdict != "PASS":
+                print(f"NOTE  {test} failed and is not counted")
+    return problems
 
 
 def ranges(numbers):
@@ -142,17 +166,23 @@ def main():
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--gaps")
     parser.add_argument("--since")
+    parser.add_argument("--runs")
     args = parser.parse_args()
 
     lines, branches = read_code(args.data)
     files = sorted(set(lines) | set(branches))
-    excluded, problems = read_exclusions(args.exclude, files)
+    excluded, entries, problems = read_exclusions(args.exclude, files)
+    for where, chosen in entries:
+        if chosen and not any(line in lines[path] for path in chosen for line in chosen[path]):
+            problems.append(f"{where}: excludes no measured line")
     status = 0
     if args.since and os.path.exists(args.since):
         start = os.path.getmtime(args.since)
         for path in files:
             if os.path.getmtime(path) > start:
                 problems.append(f"{path} changed after the measurement started")
+    if args.runs:
+        problems += check_runs(args.runs)
     for problem in problems:
         print("ERROR", problem)
         status = 1

@@ -43,8 +43,8 @@ apply_op() {
   return 1
 }
 
-[ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\twaiver\n' > "$table"
-next=$(( $(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table") + 1 ))
+[ -f "$table" ] || printf 'id\tfile\tline\ttext\tclass\told\tnew\ttest\twaiver\n' > "$table"
+next=$(( $(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table") + 1 ))
 half=$(( count / 2 ))
 added_control=0
 added_data=0
@@ -54,7 +54,8 @@ while IFS=$'\t' read -r file line text; do
   echo "$text" | grep -qE "$control_re" && class=control
   if [ $class = control ] && [ $added_control -ge $((count - half)) ]; then continue; fi
   if [ $class = data ] && [ $added_data -ge $half ]; then continue; fi
-  grep -qP "^[^\t]*\t$file\t$line\t" "$table" && continue
+  stripped=$(echo "$text" | sed -E 's/^[[:space:]]+//; s/[[:space:]]+$//')
+  awk -F'\t' -v f="$file" -v t="$stripped" '$2 == f && $4 == t' "$table" | grep -q . && continue
   pair=$(apply_op "$text") || continue
   old=${pair%%$'\t'*}
   new=${pair#*$'\t'}
@@ -65,7 +66,8 @@ while IFS=$'\t' read -r file line text; do
     llr) test=test-llr ;;
     *) test=suite:top-small ;;
   esac
-  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next" "$file" "$line" "$class" "$old" "$new" "$test" >> "$table"
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next" "$file" "$line" "$stripped" "$class" "$old" "$new" \
+    "$test" >> "$table"
   next=$((next + 1))
   if [ $class = control ]; then added_control=$((added_control + 1)); else added_data=$((added_data + 1)); fi
 done < <(candidates | shuf --random-source=<(yes "$seed"))

@@ -1,22 +1,32 @@
 #!/usr/bin/env bash
-# Checks whether a surviving mutant is equivalent to the original module with
-# Yosys's equivalence passes (equiv_simple, then equiv_induct).
-# Usage: dv/mutants/equiv.sh ID
+# Usage: dv/mutants/equiv.sh ID [DEPTH]
+#
+# Proves a mutated unit equivalent to the original in both builds with
+# Yosys's equivalence passes (equiv_simple, then equiv_induct, DEPTH cycles,
+# 4 by default). The signal that the mutated line assigns is left unmatched,
+# because it is the one expected to differ, so a changed reset value or
+# default is proved through the logic that reads it.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 id=${1:?id}
-row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
+depth=${2:-4}
+row=$(grep -v '^#' dv/mutants/mutants.tsv | awk -F'\t' -v id="$id" '$1 == id')
 [ -n "$row" ] || { echo "$id: no such row"; exit 2; }
-IFS=$'\t' read -r _ file line _ old new _ _ <<< "$row"
+IFS=$'\t' read -r _ file line text _ old new _ _ <<< "$row"
 module=$(basename "$file" .sv)
 dir=${BUILD:-build}/mutants/equiv-$id
 rm -rf "$dir"
 mkdir -p "$dir/gate"
 cp "$file" "$dir/gate/"
-python3 dv/mutants/mutate.py "$dir/gate/$(basename "$file")" "$line" "$old" "$new" || { echo "$id: line gone"; exit 2; }
-others=$(grep -v '^+' rtl/tbr_large.f | grep -vx "$file" | grep -v tbr_top.sv | tr '\n' ' ')
-defines=$(grep '^+define+' rtl/tbr_large.f | sed 's/^+define+/-D /' | tr '\n' ' ')
-cat > "$dir/equiv.ys" <<YS
+python3 dv/mutants/mutate.py "$dir/gate/$(basename "$file")" "$line" "$text" "$old" "$new" > /dev/null ||
+  { echo "$id: line gone"; exit 2; }
+echo "$text" | sed -E 's/^(assign[[:space:]]+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/' > "$dir/unmatched.txt"
+
+status=0
+for build in large small; do
+  others=$(grep -v '^+' "rtl/tbr_$build.f" | grep -vx "$file" | grep -v tbr_top.sv | tr '\n' ' ')
+  defines="-D SYNTHESIS $(grep '^+define+' "rtl/tbr_$build.f" | sed 's/^+define+/-D /' | tr '\n' ' ')"
+  cat > "$dir/$build.ys" << YS
 read_slang $defines $others $file --top $module
 hierarchy -top $module
 proc
@@ -35,15 +45,18 @@ rename $module gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-equiv_make gold gate equiv
+equiv_make -blacklist $dir/unmatched.txt gold gate equiv
 hierarchy -top equiv
-equiv_simple -seq 4
-equiv_induct -seq 4
+equiv_simple -seq $depth
+equiv_induct -seq $depth
 equiv_status -assert
 YS
-if TMPDIR=/tmp timeout 900 yosys -q -l "$dir/equiv.log" "$dir/equiv.ys" > /dev/null 2>&1; then
-  echo "$id: equivalent ($(grep -m1 'Of those cells' "$dir/equiv.log" | sed 's/^ *//'))"
-else
-  echo "$id: not proven equivalent, see $dir/equiv.log"
-  exit 1
-fi
+  if TMPDIR=/tmp timeout 1200 yosys -q -l "$dir/$build.log" "$dir/$build.ys" > /dev/null 2>&1; then
+    echo "$id: equivalent in the $build build, $depth cycles" \
+      "($(grep -m1 'Of those cells' "$dir/$build.log" | sed 's/^ *//'))"
+  else
+    echo "$id: not proved equivalent in the $build build, see $dir/$build.log"
+    status=1
+  fi
+done
+exit $status

@@ -1,67 +1,127 @@
 #!/usr/bin/env bash
-# Applies mutants of mutants.tsv to copies of the project and runs their tests.
 # Usage: dv/mutants/run.sh [-j JOBS] [ID ...]    (every row when no ID is given)
-# A row's test is a unit test target (test-qr), top-level tests (top:NAME,NAME),
-# the suite suite:top-small, whose first failing test catches the mutant, or
-# equiv for a mutant proved equivalent by dv/mutants/equiv.sh.
+#
+# The test of a row is one of:
+#   top:NAME[.BUILD][,NAME...]   top-level tests, small build where it has them
+#   bench:UNIT/BUILD[:ARGS]      one run of a unit bench (bench:qr/small:+seed=1)
+#   suite:top-small              the small build's tests, until one fails
+#   equiv[:DEPTH]                an equivalence proof by dv/mutants/equiv.sh
+#   TARGET                       any make target (test-qr)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
-out=$root/${BUILD:-build}/mutants
-top_small_suite="smoke regs reject_codes queue_full cnt_clear drop_states reset_mid abort robust corner random perf"
+build=$root/${BUILD:-build}
+out=$build/mutants
+tests=dv/tests/cases/tests.txt
+known=dv/tests/cases/known_issues.txt
+
+# Every copy shares the compiler cache of the unmodified build
+export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache} CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+copy_make() {
+  make -C "$dir" --no-print-directory BUILD=build JOBS=1 CC="ccache gcc" "$@"
+}
+
+top_build() {
+  local name=$1
+  case $name in *.*) echo "${name#*.}" && return ;; esac
+  if awk -v n="$name" '$1 == n && $2 == "small" && $3 == "short"' "$tests" | grep -q .; then
+    echo small
+  else
+    echo large
+  fi
+}
+
+# A test that already fails on the unmodified tree catches nothing
+listed_known() {
+  grep -q "^$1 " "$known" 2> /dev/null
+}
 
 run_top() {
-  local dir=$1 name=$2 log=$3 build
-  build=$(awk -v n="$name" '$1 == n && $3 == "short" { print $2; exit }' dv/tests/cases/tests.txt)
-  [ -n "$build" ] || build=small
-  [ -x "$dir/build/tb/$build/Vtbr_tb" ] ||
-    make -C "$dir" --no-print-directory BUILD=build "tb-$build" >> "$log" 2>&1 || return 2
-  timeout 1200 "$dir/build/tb/$build/Vtbr_tb" +TEST="$name" +verilator+rand+reset+2 > "$dir/$name.log" 2>&1
-  grep -q '^TEST PASSED' "$dir/$name.log"
+  local name=${1%%.*} bin
+  bin=$(top_build "$1")
+  listed_known "$name.$bin" && return 3
+  [ -x "$dir/build/tb/$bin/Vtbr_tb" ] || copy_make "tb-$bin" >> "$log" 2>&1 || return 2
+  timeout 1800 "$dir/build/tb/$bin/Vtbr_tb" +TEST="$name" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$dir/$name.$bin.dat" > "$dir/$name.$bin.log" 2>&1 &&
+    grep -q '^TEST PASSED' "$dir/$name.$bin.log"
+}
+
+run_bench() {
+  local spec=${1#bench:} path args bin
+  path=${spec%%:*}
+  args=
+  [ "$path" = "$spec" ] || args=${spec#*:}
+  bin=build/$path/Vtbr_${path%%/*}_tb
+  copy_make "$bin" >> "$log" 2>&1 || return 2
+  # shellcheck disable=SC2086
+  timeout 1800 "$dir/$bin" +verilator+rand+reset+2 $args > "$dir/bench.log" 2>&1 &&
+    grep -qE '^(TEST PASSED|1 passed, 0 failed)' "$dir/bench.log"
 }
 
 # ONE MUTANT
 if [ "${1:-}" = --one ]; then
-  id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  id=$2 file=$3 line=$4 text=$5 old=$6 new=$7 test=$8
   dir=$out/$id
   log=$dir/run.log
   catcher=-
   rm -rf "$dir"
   mkdir -p "$dir"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
-  if ! python3 dv/mutants/mutate.py "$dir/$file" "$line" "$old" "$new"; then
-    printf '%s\tgone\t-\n' "$id"
+
+  # The C library of the unmodified testbench is shared, with its dates
+  mkdir -p "$dir/build/tb"
+  cp -p "$build/tb/libtbc.a" "$build/tb/flags" "$dir/build/tb/" 2> /dev/null
+
+  if ! at=$(python3 dv/mutants/mutate.py "$dir/$file" "$line" "$text" "$old" "$new" 2>> "$log"); then
+    printf '%s\tgone\t-\t%s\n' "$id" "$(tail -1 "$log")"
     exit 0
   fi
   status=survived
   case $test in
-    equiv)
-      if BUILD=$out/equiv-build bash dv/mutants/equiv.sh "$id" > "$log" 2>&1; then status=equivalent; fi
+    equiv | equiv:*)
+      depth=${test#equiv}
+      if BUILD=$out/equiv-build bash dv/mutants/equiv.sh "$id" ${depth#:} >> "$log" 2>&1; then
+        status=equivalent
+      fi
       ;;
     suite:top-small | top:*)
-      if [ "${test#top:}" != "$test" ]; then names=${test#top:}; names=${names//,/ }; else names=$top_small_suite; fi
+      if [ "$test" = suite:top-small ]; then
+        names=$(awk '$2 == "small" && $3 == "short" { print $1 ".small" }' "$tests")
+      else
+        names=${test#top:}
+        names=${names//,/ }
+      fi
       for name in $names; do
-        run_top "$dir" "$name" "$log"
+        run_top "$name"
         case $? in
           0) ;;
-          2) status=build; break ;;
-          *) status=killed; catcher=top:$name; break ;;
+          2) status=build && break ;;
+          3) ;;
+          *) status=killed catcher=top:$name && break ;;
         esac
       done
       ;;
+    bench:*)
+      run_bench "$test"
+      case $? in
+        0) ;;
+        2) status=build ;;
+        *) status=killed catcher=$test ;;
+      esac
+      ;;
     *)
-      if make -C "$dir" --no-print-directory BUILD=build "$test" > "$log" 2>&1; then
+      if copy_make "$test" >> "$log" 2>&1; then
         status=survived
-      elif grep -qE 'TEST FAILED|Assertion failed|mismatch|FAIL' "$log"; then
-        status=killed
-        catcher=$test
+      elif grep -qE 'TEST FAILED|Assertion failed|mismatch|FAIL|fatal' "$log"; then
+        status=killed catcher=$test
       else
         status=build
       fi
       ;;
   esac
-  printf '%s\t%s\t%s\n' "$id" "$status" "$catcher"
-  rm -rf "$dir/build"
+  printf '%s\t%s\t%s\tline %s\n' "$id" "$status" "$catcher" "$at"
+  [ "$status" = build ] || rm -rf "$dir/build"
   exit 0
 fi
 
@@ -72,20 +132,25 @@ if [ "${1:-}" = -j ]; then
   shift 2
 fi
 mkdir -p "$out"
-awk -F'\t' 'NR > 1' dv/mutants/mutants.tsv |
-  while IFS=$'\t' read -r id file line class old new test waiver; do
+start=$(date +%s)
+grep -v '^#' dv/mutants/mutants.tsv | awk -F'\t' 'NR > 1' |
+  while IFS=$'\t' read -r id file line text class old new test waiver; do
     if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+    printf '%s\0' "$id" "$file" "$line" "$text" "$old" "$new" "$test"
   done |
-  xargs -0 -n 6 -P "$jobs" bash dv/mutants/run.sh --one | tee "$out/results.tsv"
+  xargs -0 -n 7 -P "$jobs" bash dv/mutants/run.sh --one | sort > "$out/results.tsv"
+cat "$out/results.tsv"
 
-killed=$(awk -F'\t' '$2 == "killed"' "$out/results.tsv" | wc -l)
-other=$(awk -F'\t' '$2 == "build" || $2 == "gone"' "$out/results.tsv" | wc -l)
-equivalent=$(awk -F'\t' '$2 == "equivalent"' "$out/results.tsv" | wc -l)
+count() {
+  awk -F'\t' -v s="$1" '$2 == s' "$out/results.tsv" | wc -l
+}
+killed=$(count killed)
+equivalent=$(count equivalent)
+lost=$(($(count build) + $(count gone)))
 waived=0
 unwaived=0
 for id in $(awk -F'\t' '$2 == "survived" { print $1 }' "$out/results.tsv"); do
-  reason=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' dv/mutants/mutants.tsv)
+  reason=$(grep -v '^#' dv/mutants/mutants.tsv | awk -F'\t' -v id="$id" '$1 == id { print $9 }')
   if [ -n "$reason" ]; then
     echo "$id survives, waived: $reason"
     waived=$((waived + 1))
@@ -94,5 +159,7 @@ for id in $(awk -F'\t' '$2 == "survived" { print $1 }' "$out/results.tsv"); do
     unwaived=$((unwaived + 1))
   fi
 done
-echo "mutants: $killed killed, $equivalent proved equivalent, $unwaived survived, $waived waived, $other did not build or lost their line"
-[ "$unwaived" -eq 0 ] && [ "$waived" -le 2 ] && [ "$killed" -gt 0 ]
+[ "$lost" -eq 0 ] || echo "rows that did not build or lost their line leave the table, and new rows are drawn"
+echo "mutants: $killed killed, $equivalent proved equivalent, $unwaived survived, $waived waived," \
+  "$lost did not build or lost their line, $(($(date +%s) - start)) s"
+[ "$unwaived" -eq 0 ] && [ "$waived" -le 2 ] && [ "$lost" -eq 0 ] && [ "$killed" -gt 0 ]

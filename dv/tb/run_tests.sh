@@ -4,15 +4,18 @@ set -u
 list=$1 kind=$2 build=$3 known=$4 jobs=$5 limit=$6
 results=$build/tb/results
 logs=$build/tb/logs
-mkdir -p "$results" "$logs"
-rm -f "$results"/*
+coverage=$build/cov/$kind
+mkdir -p "$results" "$logs" "$coverage"
+rm -f "$results"/* "$coverage"/*
+touch "$coverage/started"
 
 run_one() {
   local test=$1 bin=$2 id=$3 args=$4
   local log=$logs/$id.log why
   if [ -x "$build/tb/$bin/Vtbr_tb" ] &&
     timeout "$limit" "$build/tb/$bin/Vtbr_tb" +TEST="$test" $args +verilator+rand+reset+2 \
-      > "$log" 2>&1 && grep -q "^TEST PASSED" "$log"; then
+      +verilator+coverage+file+"$coverage/$id.dat" > "$log" 2>&1 &&
+    grep -q "^TEST PASSED" "$log"; then
     echo "PASS  $id" > "$results/$id"
     return
   fi
@@ -49,6 +52,7 @@ for id in "${ids[@]}"; do
     *) hard=$((hard + 1)) ;;
   esac
 done
+cat "$results"/* > "$coverage/complete" 2> /dev/null
 echo "$known_fail known issues failed as listed in $known"
 echo "$pass passed, $hard failed"
 [ "$hard" -eq 0 ]

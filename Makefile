@@ -95,7 +95,7 @@ ci:
 	  fi; \
 	done; \
 	echo "make ci: $$(( $$(date +%s) - start )) s with JOBS=$(JOBS) on $$(nproc) cores"; \
-	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/test.log | tail -1); \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/test.log 2>/dev/null | tail -1); \
 	passed=$${summary%% passed*}; failed=$${summary#*, }; failed=$${failed%% failed}; \
 	[ -n "$$summary" ] || { passed=0; failed=1; status=1; }; \
 	echo "$$passed passed, $$((failed+stages_failed)) failed"; \

@@ -7,12 +7,12 @@ COV_TOP := $(COV_BUILD)/short
 .PHONY: coverage coverage-units coverage-report
 
 # The top-level data are those that the short tests of make test left behind.
-# They are measured again only when missing or older than the RTL, the
-# testbench or the test list. Every step runs even when an earlier one fails,
+# They are measured again when missing, taken from another list, or older than
+# the RTL or the testbench. Every step runs even when an earlier one fails,
 # so the report shows what was measured.
 coverage:
 	@mkdir -p $(COV_BUILD); status=0; \
-	if [ ! -f $(COV_TOP)/complete ] || [ ! -x $(BUILD)/tb/small/Vtbr_tb ] || \
+	if [ ! -f $(COV_TOP)/complete ] || ! cmp -s $(TEST_LIST) $(COV_TOP)/list || \
 	   [ -n "$$(find $(RTL) $(TB_SV) $(COV_SV) $(TEST_LIST) $(BUILD)/tb/*/Vtbr_tb \
 	     -newer $(COV_TOP)/started 2>/dev/null)" ]; then \
 	  echo "coverage: no current top-level data, running the short tests"; \

@@ -8,6 +8,7 @@ coverage=$build/cov/$kind
 mkdir -p "$results" "$logs" "$coverage"
 rm -f "$results"/* "$coverage"/*
 touch "$coverage/started"
+cp "$list" "$coverage/list"
 
 run_one() {
   local test=$1 bin=$2 id=$3 args=$4

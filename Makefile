@@ -66,7 +66,7 @@ include syn/syn.mk
 
 CI_STAGES := lint elab formal test coverage mutants
 
-.PHONY: all lint elab test test-units test-top test-long ci clean mutants \
+.PHONY: all lint elab test test-top test-long ci clean mutants \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS)) \
 	filelist-check tb ci-tb $(addprefix ci-,$(CI_STAGES))
 

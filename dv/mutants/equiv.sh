@@ -51,7 +51,7 @@ equiv_simple -seq $depth
 equiv_induct -seq $depth
 equiv_status -assert
 YS
-  if TMPDIR=/tmp timeout 1200 yosys -q -l "$dir/$build.log" "$dir/$build.ys" > /dev/null 2>&1; then
+  if TMPDIR=/tmp timeout "${EQUIV_TIMEOUT:-3600}" yosys -q -l "$dir/$build.log" "$dir/$build.ys" > /dev/null 2>&1; then
     echo "$id: equivalent in the $build build, $depth cycles" \
       "($(grep -m1 'Of those cells' "$dir/$build.log" | sed 's/^ *//'))"
   else

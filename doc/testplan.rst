@@ -403,15 +403,14 @@ Design review cases
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench of both builds with
-Verilator line and branch coverage and the cover points of
-``dv/coverage/tbr_cover.sv``, which are bound into tbr_top and its units. It
-runs the short top-level tests and the QR, engine and LLR benches built with
-coverage, merges the data with ``verilator_coverage``, and prints line and
-branch coverage per RTL file and in total, and every cover point of this plan
-with its count. The target fails when line or branch coverage of the RTL is
-below 90%, when a cover point named in this plan is never hit, or when a
-build or a test outside the known-issues list fails.
+The top-level testbench of both builds is always built with Verilator line
+and branch coverage and the cover points of ``dv/coverage/tbr_cover.sv``,
+which are bound into tbr_top and its units. ``make coverage`` merges the data
+of the short top-level tests with that of the QR, engine and LLR benches
+built with coverage, and prints line and branch coverage per RTL file and in
+total, and every cover point of this plan with its count. The target fails
+when line or branch coverage of the RTL is below 90% or when a cover point
+named in this plan is never hit.
 
 Both figures are read from the data file. A line counts as hit when a block
 or branch body containing it ran, and a branch is one direction of an
@@ -445,44 +444,5 @@ lines are left in ``build/cov``.
 Measured coverage
 -----------------
 
-We ran ``make coverage`` on both builds with every short top-level test and
-the QR, engine and LLR benches. Every test passed. The run took 11 minutes
-on two shared cores, rebuilding both top-level testbenches with the unit
-benches already built, and 15 to 16 minutes when unit benches are rebuilt
-too. The long tests and the model benches were not run with coverage.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Measure
-     - Hit
-     - Coverage
-   * - RTL lines, after exclusions
-     - 2,937 of 2,960
-     - 99.2%
-   * - RTL branches, after exclusions
-     - 743 of 753
-     - 98.7%
-   * - Cover points of this plan
-     - 63 of 69
-     - 91%
-
-Every file reaches 100% of its lines except tbr_ing (92.9% of lines, 88.6%
-of branches) and tbr_qr_rsqrt (one table entry). One branch is also missed
-in each of tbr_disp_pool and tbr_irc_factor.
-
-Line and branch counts include evaluations made while the block is in reset
-from random initial state. For example the header-with-TLAST arm of tbr_ing
-counts five times in every test, although no test sends such a header. The
-cover points are disabled in reset, so they are the evidence for the cases
-of this plan.
-
-The six cover points that the first coverage run missed are reached by
-``abort_in_flight``, ``header_closes``, ``header_tlast``, ``unbuilt_carrier``
-and ``abort_overlap``. That run has not been repeated with these tests.
-
-The remaining missed lines are the abort of a symbol during its close-out
-and an abort between a header and its queue lookup in tbr_ing, a refund in
-tbr_disp_pool for the slot being looked up in the same cycle, the
-reciprocal clamp in tbr_irc_factor and one reciprocal square root entry.
+The measured figures and the lines still missed are given in the
+verification note, under Coverage.

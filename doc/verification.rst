@@ -167,17 +167,40 @@ The proofs are partial, and we rely on simulation for the rest:
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults on RTL
-lines drawn with ``shuf`` across the ten units by ``dv/mutants/draw.sh``,
-each fault taken from a fixed list of operators. ``dv/mutants/run.sh``
-applies each one to a copy of the project, never to the product, and runs the
-test named in its row. A mutant counts as killed when that test fails,
-through a check, an assertion or the testbench's cycle watchdog. A mutant
-that does not build leaves the table, and later draws only add rows. A row
-marked ``equiv`` is checked with ``dv/mutants/equiv.sh``, which runs Yosys's
-equivalence passes (``equiv_simple`` and ``equiv_induct``) on the original
-and the mutated unit. At most two survivors may be waived, each with its
-reason in the table.
+``dv/mutants/mutants.tsv`` lists deliberate test bugs. Each row is a one-line
+fault on an RTL line drawn with ``shuf`` across the ten units by
+``dv/mutants/draw.sh``, with the fault taken from a fixed list of operators.
+``dv/mutants/run.sh`` applies a row to a copy of the tree, never to ``rtl/``
+itself, and runs the test named in the row. A mutant is killed when that test
+fails through a check, an assertion or the cycle watchdog. A row keeps the
+original text of its line, the old and new operator and the catching test.
+
+Other work moves and edits RTL lines, so a row finds its line by the full
+original text rather than by number, and takes the occurrence nearest the
+recorded line where the text repeats. A row whose text is gone, or whose
+mutant no longer builds, fails ``make mutants`` until it leaves the table.
+Later draws only add rows.
+
+A row names its test in one of these forms:
+
+- ``top:NAME``, a top-level test, run on the small build where the test
+  list has it there (``top:NAME.large`` otherwise),
+- ``bench:UNIT/BUILD:ARGS``, one run of a unit bench,
+- ``equiv`` or ``equiv:DEPTH``, a proof by ``dv/mutants/equiv.sh``,
+- a make target such as ``test-qr``.
+
+``dv/mutants/equiv.sh`` runs Yosys's ``equiv_simple`` and ``equiv_induct``
+on the original and the mutated unit in both builds, over 4 cycles unless the
+row gives a depth. The signal that the mutated line assigns is left
+unmatched, because it is the one expected to differ. A changed reset value
+or default is then proved through the logic that reads it. At most two
+survivors may be waived, each with its reason in the table.
+
+The copies are cheap to build. Verilator writes one C++ file per module
+part (``--output-groups 0``), so a one-line change recompiles one or two
+files, and ccache in ``build/ccache`` serves the rest from the unmodified
+build. The copies share that build's C library, and a top-level test runs on
+the small build unless the row asks for the large one.
 
 The first draw took 30 lines (15 in control logic). M21 did not build and
 was replaced by M31. Results of ``make mutants``:
@@ -185,15 +208,149 @@ was replaced by M31. Results of ``make mutants``:
 ==========================  ==============================================
 Outcome                     Mutants
 ==========================  ==============================================
-Killed                      M02 to M08, M10, M12, M13, M15, M16, M18, M19,
-                            M22, M23, M26, M27, M29, M30, M31
-Proved equivalent           M14, M17, M20
-Waived as equivalent        M01, M24 (reasons in the table)
-Surviving                   M09, M11, M25, M28
+Killed                      M02 to M10, M12, M13, M15, M16, M18, M19, M22,
+                            M23, M26, M27, M29, M30, M31
+Proved equivalent           M14, M20, M24, M28
+Proved in the small build   M17
+Waived                      M01 (reason in the table)
+Surviving                   M11, M25
 ==========================  ==============================================
 
-M13 survived the first run and is killed by a check added to every
-top-level test, which writes the staging registers back before the final
-counter comparison. The survivors need a test or a proof. M01, M11 and M28 change a reset value,
-and the Yosys passes cannot show equivalence for a register whose reset value
-differs even when no output can see it.
+M17 (a field of the engine's pre-decision record) is proved in the small
+build. Its large-build proof ran into the 20-minute limit the script then
+had, on a busy machine, and the rerun with an hour's limit had not finished
+when this table was written.
+
+Every killed row names one cheap test that catches it. Most are ``smoke``
+on the small build or one seed of a unit bench on the small build. M09, the
+close-out flag of a header that skips a queued entry, is caught only by
+``reject_middle``, which exists on the large build alone.
+
+M24 (the default of ``irq_set``) and M28 (the reset value of the push wait
+counter in tbr_cmd) are proved equivalent with the mutated signal left
+unmatched. M28 needs a depth of 20 cycles, longer than the 12-cycle wait of a
+push, because the two copies of the counter agree again only once it has
+run out. M01 (the reset value of ``ing_seen_r``) stays waived. The register is read only while an abort is in progress, and
+that abort loads it first, but no induction depth closes, because an
+unreachable state with the abort pending and the two copies disagreeing
+persists for any number of cycles.
+
+M11 and M25 (tbr_qr_step bank reset value and tbr_qr_scale generator
+enable) survive ``test-qr`` and need a bench check, so ``make mutants``
+fails.
+
+Coverage
+--------
+
+The top-level testbench is always built with Verilator line, branch and
+user coverage, so each short test of ``make test`` leaves its own data file
+in ``build/cov/short``. ``make coverage`` builds the QR, engine and LLR
+benches with coverage, runs them, and merges their data with the top-level
+data. It runs the short tests again only when their data are missing, come
+from another test list, or are older than the RTL or the testbench. The test
+plan lists the cover points and the exclusions, and says how lines and
+branches are counted.
+
+The target fails on any of these:
+
+- line or branch coverage of the RTL below 90%,
+- a cover point of the test plan that is never hit,
+- an exclusion without a reason, one whose text no longer matches a line, or
+  one that excludes no measured line,
+- a test that passed but left no data, or an RTL file edited while the data
+  were taken.
+
+Instrumentation costs about 60% more compile time and 50% more run time on
+the small build (``smoke``, ``random``, ``robust``, ``perf`` and ``corner``,
+measured on one core each). Building and running every top-level test twice,
+once plain and once with coverage, costs more, so ``make test`` runs the
+instrumented build. ``COVERAGE=0`` gives a plain build for quicker
+iteration.
+
+We ran ``make coverage`` after the 39 short top-level tests of both builds,
+which all passed, with the QR, engine and LLR benches. The long tests were
+not run with coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Hit
+     - Coverage
+   * - RTL lines, after exclusions
+     - 2,930 of 2,936
+     - 99.8%
+   * - RTL branches, after exclusions
+     - 746 of 753
+     - 99.1%
+   * - Cover points of the test plan
+     - 69 of 69
+     - 100%
+
+The lines still missed are an abort that arrives during a close-out or
+between a header and its queue lookup in tbr_ing, and one entry of the
+reciprocal square root table. The branches still missed are those aborts, a
+refund in tbr_disp_pool for the slot looked up in the same cycle, and the
+reciprocal clamp in tbr_irc_factor. ``build/cov/gaps.txt`` lists them by
+line.
+
+Continuous integration
+----------------------
+
+``make ci`` runs six stages side by side, each into its own log in
+``build/ci``: lint, elab, formal, test, coverage and mutants. Both top-level
+testbenches are built first, because the test stage and the mutant copies
+start from them, and coverage waits for the test stage. Every stage runs
+even when another fails. The closing line counts the tests and adds one
+failure for every other stage that failed.
+
+``JOBS`` is the number of cores, capped at one per 3 GB of memory. A stage
+uses up to ``JOBS`` processes, so on a small machine the stages share the
+cores instead of waiting for each other. The unit benches build with two
+jobs each and run ``JOBS / 2`` at a time.
+
+We could not time ``make ci`` end to end. Both runs, one on all 8 cores and
+one on 2 (``taskset -c 0,1``), were still waiting in the shared long-run
+queue when this work ended. The stages were timed one at a time at
+``JOBS=2`` on the shared 8-core machine instead. That machine was heavily
+loaded, so the CPU times below are a better guide than the wall times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Stage, as run
+     - CPU time
+     - Wall time
+   * - ``make lint``
+     - 0.7 min
+     - 1.9 min
+   * - ``make elab``
+     - 8.2 min
+     - 10.6 min
+   * - ``make formal``
+     - 2.6 min
+     - 2.8 min
+   * - Unit benches of ``make test``
+     - 7.1 min
+     - 13.7 min
+   * - Both top-level testbenches, with coverage
+     - 11.6 min
+     - 16.3 min
+   * - The 39 short top-level tests
+     - 12.2 min
+     - 27.5 min
+   * - ``make coverage`` (unit benches with coverage, report)
+     - 9.6 min
+     - 26.6 min
+   * - ``make mutants``, 26 rows at ``-j 3``, without M09
+     - 38.5 min
+     - 54.1 min
+
+These add up to about 100 CPU minutes with M09 and the three rows run
+apart (M01, M24, M28). A 2-core run that keeps both cores busy should take
+about an hour, within the 120-minute limit, but this has not been
+measured. The mutants are the largest stage, and within them the
+equivalence proof of M17 on the large engine, which ran over 20 minutes
+of wall time on the busy machine.

@@ -65,10 +65,19 @@ carrier per OFDM symbol over APB4. Everything runs on one 368.64 MHz clock.
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make test`,
-`make elab` and `make formal`. `.ci/run` installs what is missing and then runs it. Verilator
-5.052, slang, Yosys with read_slang, Verible and SymbiYosys must be on PATH.
-py3gpp 0.6.0 and NumPy come from PyPI.
+The test command is `make ci`. It runs `make lint`, `make elab`,
+`make formal`, `make test`, `make coverage` and `make mutants` side by side,
+each into its own log in `build/ci`, prints the logs and ends with the line
+`N passed, N failed`. `.ci/run` installs what is missing (gcc, make, ccache,
+pip, py3gpp and NumPy) and then runs it. Verilator 5.052, slang, Yosys with
+read_slang, Verible and SymbiYosys must be on PATH. py3gpp 0.6.0 and NumPy
+come from PyPI.
+
+`JOBS` defaults to the number of cores, capped at one job per 3 GB of
+memory. The top-level testbench is built with coverage, so `make test` leaves
+the data that `make coverage` reports. `COVERAGE=0` gives a plain build for
+quicker iteration. ccache keeps object files in `build/ccache`, which makes
+the mutant builds and repeated runs cheap.
 
 | Target | What it does |
 |---|---|
@@ -78,8 +87,8 @@ py3gpp 0.6.0 and NumPy come from PyPI.
 | `make test-long` | Longer random and stress runs |
 | `make accuracy` | Accuracy targets on the C model |
 | `make formal` | SymbiYosys proofs |
-| `make coverage` | Line, branch and cover-point coverage of the top-level and unit tests |
-| `make mutants` | The mutant table run against its tests |
+| `make coverage` | Line, branch and cover-point coverage of the top-level tests and the QR, engine and LLR benches |
+| `make mutants` | Every row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its test |
 | `make synth-engine` | One engine synthesized and timed before placement |
 | `make synth-unit UNIT=...`, `make pnr UNIT=...`, `make gate-check UNIT=...` | Stock OpenROAD flow per unit, see `doc/implementation.rst` |
 
@@ -102,8 +111,9 @@ Targets are the specification's.
 | Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.68 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner | 0 ps or more | -0.11 ns, 198 endpoints | `make place-engine` (its synthesis and placement steps, run one at a time) |
 | Proofs | | 13 pass, 12 unbounded, 1 bounded at 40 cycles | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 99.2% lines, 98.7% branches, 63 of 69 points before the last five tests were added | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most 2 waived | 21 killed, 3 proved equivalent, 2 waived, 4 survive | `make mutants` |
+| Line and branch coverage, cover points | 90%, every point | 99.8% lines, 99.1% branches, 69 of 69 points | `make coverage` |
+| Mutants | every one killed or proved equivalent, at most 2 waived | 22 killed, 4 proved equivalent, 1 proved in the small build only (M17), 1 waived, 2 survive | `make mutants` |
+| `make ci` on 2 cores and on 8 cores | 120 minutes on 2 cores | not measured, both runs still queued (stages timed apart: about 100 CPU minutes) | `make ci` |
 
 Per-unit synthesis of the large build (`make synth-unit`) passes for tbr_cmd
 (+244 ps), tbr_ing (+26 ps) and tbr_srch (+218 ps, on an earlier revision of
@@ -117,13 +127,13 @@ the engine) at the slow corner. The other units were not synthesized.
 - The placed engine misses 368.64 MHz by 0.11 ns (second attempt, best figure), on the first list-merge levels and the leaf merge in stage 1.
 - Whole-design synthesis (`make synth`) does not finish here, because each of the 16 engine instances is synthesized separately (about 190,000 cells each). Per-unit synthesis ran for tbr_cmd, tbr_ing and tbr_srch only.
 - `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.
-- `make ci` takes about 16 minutes on 2 cores of a shared machine against the 10-minute aim. Coverage and mutants are not in the per-landing CI, because together they would add over an hour on 2 cores.
-- Four mutants survive and need a test or a proof: M09 (tbr_ing close-out flag), M11 (tbr_qr_step bank reset value), M25 (tbr_qr_scale generator enable) and M28 (tbr_cmd push counter reset value), so `make mutants` fails.
+- `make ci` has not been timed end to end on 2 or 8 cores. Its stages, timed one at a time, take about 100 CPU minutes, half of them in `make mutants`. Lint, test and elab alone take about 40 CPU minutes against the 10-minute aim.
+- Two mutants survive `test-qr` and need a bench check: M11 (tbr_qr_step bank reset value) and M25 (tbr_qr_scale generator enable), so `make mutants` fails.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together.
 - tbr_irc registers its whole working context in each of its 92 factor stages, which makes `make elab` slow, and its latency is about 100 cycles against a 96-cycle budget. Interferers 20 dB or more above the noise are only partly whitened, because the normalized covariance keeps 14 fraction bits.
 - tbr_ing has a combinational path from `i_s_tdata` to `o_desc_pop` with 26 ps of slack before placement.
 - The tbr_ing progress proof is bounded (40 cycles, num_re of 1). tbr_srch, tbr_list, tbr_irc, tbr_qr and tbr_rot have no proofs, and tbr_disp and tbr_egr are not proved together.
-- Counter saturation at 0xFFFF_FFFF is not simulated, and the coverage run that missed six cover points has not been repeated with the five tests that reach them.
+- Counter saturation at 0xFFFF_FFFF is not simulated.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 minutes each against a one-minute guide, mostly in Verilator compilation.
 
 py3gpp 0.6.0 has no 1024-QAM and its soft demodulator covers only QPSK and

@@ -216,7 +216,7 @@ Waived                      M01 (reason in the table)
 Surviving                   M11, M25
 ==========================  ==============================================
 
-M17 (a field of the engine's pre-decision record) is proved in the small
+M17 (the ``diff`` field of a candidate record in tbr_srch) is proved in the small
 build. Its large-build proof ran into the 20-minute limit the script then
 had, on a busy machine, and the rerun with an hour's limit had not finished
 when this table was written.

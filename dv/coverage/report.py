@@ -91,6 +91,7 @@ def read_exclusions(name, files):
             if not matched:
                 problems.append(f"{where}: {pattern} matches no measured file")
             chosen = defaultdict(set)
+            reported = len(problems)
             for path in matched:
                 with open(path) as source:
                     body = [line.strip() for line in source]
@@ -102,7 +103,7 @@ def read_exclusions(name, files):
                     chosen[path] = set(range(starts[0], starts[0] + int(count)))
                 elif starts or "*" not in pattern:
                     problems.append(f"{where}: {len(starts)} lines of {path} read '{anchor}'")
-            if matched and not chosen:
+            if matched and not chosen and len(problems) == reported:
                 problems.append(f"{where}: no line of {pattern} reads '{anchor}'")
             for path, lines in chosen.items():
                 for line in lines:

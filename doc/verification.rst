@@ -210,16 +210,15 @@ Outcome                     Mutants
 ==========================  ==============================================
 Killed                      M02 to M10, M12, M13, M15, M16, M18, M19, M22,
                             M23, M26, M27, M29, M30, M31
-Proved equivalent           M14, M20, M24, M28
-Proved in the small build   M17
+Proved equivalent           M14, M17, M20, M24, M28
 Waived                      M01 (reason in the table)
 Surviving                   M11, M25
 ==========================  ==============================================
 
-M17 (the ``diff`` field of a candidate record in tbr_srch) is proved in the small
-build. Its large-build proof ran into the 20-minute limit the script then
-had, on a busy machine, and the rerun with an hour's limit had not finished
-when this table was written.
+M17 (the ``diff`` field of a candidate record in tbr_srch) is the costliest
+row. Its large-build proof takes about 18 CPU minutes, and it timed out in
+the table run above at the 20-minute limit the script then had, so it was
+proved in a separate run of ``dv/mutants/equiv.sh``.
 
 Every killed row names one cheap test that catches it. Most are ``smoke``
 on the small build or one seed of a unit bench on the small build. M09, the
@@ -352,5 +351,4 @@ These add up to about 100 CPU minutes with M09 and the three rows run
 apart (M01, M24, M28). A 2-core run that keeps both cores busy should take
 about an hour, within the 120-minute limit, but this has not been
 measured. The mutants are the largest stage, and within them the
-equivalence proof of M17 on the large engine, which ran over 20 minutes
-of wall time on the busy machine.
+equivalence proof of M17 on the large engine.

@@ -216,9 +216,9 @@ Surviving                   M11, M25
 ==========================  ==============================================
 
 M17 (the ``diff`` field of a candidate record in tbr_srch) is the costliest
-row. Its large-build proof takes about 18 CPU minutes, and it timed out in
-the table run above at the 20-minute limit the script then had, so it was
-proved in a separate run of ``dv/mutants/equiv.sh``.
+row. Its large-build proof takes about 18 CPU minutes. It timed out in the
+full mutant run at the 20-minute limit the script then had, so it was proved
+in a separate run of ``dv/mutants/equiv.sh``.
 
 Every killed row names one cheap test that catches it. Most are ``smoke``
 on the small build or one seed of a unit bench on the small build. M09, the
@@ -347,8 +347,8 @@ loaded, so the CPU times below are a better guide than the wall times.
      - 38.5 min
      - 54.1 min
 
-These add up to about 100 CPU minutes with M09 and the three rows run
-apart (M01, M24, M28). A 2-core run that keeps both cores busy should take
+These add up to about 110 CPU minutes with M09, the three rows run apart
+(M01, M24, M28) and the whole M17 proof. A 2-core run that keeps both cores busy should take
 about an hour, within the 120-minute limit, but this has not been
 measured. The mutants are the largest stage, and within them the
 equivalence proof of M17 on the large engine.

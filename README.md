@@ -113,7 +113,7 @@ Targets are the specification's.
 | Proofs | | 13 pass, 12 unbounded, 1 bounded at 40 cycles | `make formal` |
 | Line and branch coverage, cover points | 90%, every point | 99.8% lines, 99.1% branches, 69 of 69 points | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most 2 waived | 22 killed, 5 proved equivalent, 1 waived, 2 survive | `make mutants` |
-| `make ci` on 2 cores and on 8 cores | 120 minutes on 2 cores | not measured, both runs still queued (stages timed apart: about 100 CPU minutes) | `make ci` |
+| `make ci` on 2 cores and on 8 cores | 120 minutes on 2 cores | not measured, both runs still queued (stages timed apart: about 110 CPU minutes) | `make ci` |
 
 Per-unit synthesis of the large build (`make synth-unit`) passes for tbr_cmd
 (+244 ps), tbr_ing (+26 ps) and tbr_srch (+218 ps, on an earlier revision of
@@ -127,7 +127,7 @@ the engine) at the slow corner. The other units were not synthesized.
 - The placed engine misses 368.64 MHz by 0.11 ns (second attempt, best figure), on the first list-merge levels and the leaf merge in stage 1.
 - Whole-design synthesis (`make synth`) does not finish here, because each of the 16 engine instances is synthesized separately (about 190,000 cells each). Per-unit synthesis ran for tbr_cmd, tbr_ing and tbr_srch only.
 - `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.
-- `make ci` has not been timed end to end on 2 or 8 cores. Its stages, timed one at a time, take about 100 CPU minutes, half of them in `make mutants`. Lint, test and elab alone take about 40 CPU minutes against the 10-minute aim.
+- `make ci` has not been timed end to end on 2 or 8 cores. Its stages, timed one at a time, take about 110 CPU minutes, half of them in `make mutants`. Lint, test and elab alone take about 40 CPU minutes against the 10-minute aim.
 - Two mutants survive `test-qr` and need a bench check: M11 (tbr_qr_step bank reset value) and M25 (tbr_qr_scale generator enable), so `make mutants` fails.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together.
 - tbr_irc registers its whole working context in each of its 92 factor stages, which makes `make elab` slow, and its latency is about 100 cycles against a 96-cycle budget. Interferers 20 dB or more above the noise are only partly whitened, because the normalized covariance keeps 14 fraction bits.

@@ -12,7 +12,7 @@ id=${1:?id}
 depth=${2:-4}
 row=$(grep -v '^#' dv/mutants/mutants.tsv | awk -F'\t' -v id="$id" '$1 == id')
 [ -n "$row" ] || { echo "$id: no such row"; exit 2; }
-IFS=$'\t' read -r _ file line text _ old new _ _ <<< "$row"
+IFS=$'\037' read -r _ file line text _ old new _ _ <<< "${row//$'\t'/$'\037'}"
 module=$(basename "$file" .sv)
 dir=${BUILD:-build}/mutants/equiv-$id
 rm -rf "$dir"

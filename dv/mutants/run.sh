@@ -133,8 +133,9 @@ if [ "${1:-}" = -j ]; then
 fi
 mkdir -p "$out"
 start=$(date +%s)
-grep -v '^#' dv/mutants/mutants.tsv | awk -F'\t' 'NR > 1' |
-  while IFS=$'\t' read -r id file line text class old new test waiver; do
+# Tabs become a separator that read does not merge, because a row may leave a field empty
+grep -v '^#' dv/mutants/mutants.tsv | awk -F'\t' 'NR > 1' | tr '\t' '\037' |
+  while IFS=$'\037' read -r id file line text class old new test waiver; do
     if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
     printf '%s\0' "$id" "$file" "$line" "$text" "$old" "$new" "$test"
   done |

@@ -494,6 +494,8 @@ module tbr_srch
     o_result.cap     = head.cap;
   end
 
+  // The leaf list is sorted with absent leaves last, so a leaf is kept when it is present and
+  // within the job's list length. The count is only stored, which keeps it off the leaf write.
   always_comb begin
     logic [LIST_W-1:0] list_len;
     list_len = buf_r[ctl3_r.fin_entry].tag.list;
@@ -510,7 +512,7 @@ module tbr_srch
       /* verilator lint_on UNUSEDSIGNAL */
       leaf = node_t'(fin_leaves[idx]);
       fin_out[idx] = '0;
-      if (LEAF_CNT_W'(idx) < fin_count) begin
+      if (!leaf.absent && LIST_W'(idx) < list_len) begin
         fin_out[idx].path   = leaf.path;
         fin_out[idx].approx = leaf.approx;
         fin_out[idx].exact  = leaf.exact;

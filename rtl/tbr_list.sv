@@ -139,15 +139,12 @@ module tbr_list
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STAGE REGISTERS
-  cand_t [     1:0][ LIST_AB-1:0]             s1_ab_r;
+  // A and B are held per list in g_ab.
   cand_t [  LIST_E-1:0]                       s1_e_r;
   logic                                       s1_e_leaves_r;
   logic  [METRIC_W-1:0]                       s1_e_exact_r;
   node_t [LEAF_MAX-1:0]                       s1_leaf_r;
 
-  cand_t [     1:0][    LIVE-1:0]             s2_ab_r;
-  cand_t [     1:0][    LIVE-1:0]             s3_ab_r;
-  cand_t [     1:0][    LIVE-1:0]             s4_ab_r;
   logic  [     1:0]                           s2_drop_r;  // by list, drop the head of the merge
   logic  [     1:0]                           s3_drop_r;
   logic  [     1:0]                           s4_drop_r;
@@ -181,8 +178,8 @@ module tbr_list
     end
   end
 
-  assign o_s1_head_a = {s1_ab_r[LIST_A][1], s1_ab_r[LIST_A][0]};
-  assign o_s1_head_b = {s1_ab_r[LIST_B][1], s1_ab_r[LIST_B][0]};
+  assign o_s1_head_a = {g_ab[LIST_A].s1_r[1], g_ab[LIST_A].s1_r[0]};
+  assign o_s1_head_b = {g_ab[LIST_B].s1_r[1], g_ab[LIST_B].s1_r[0]};
   assign o_s1_head_e = {e_cand[1], e_cand[0]};
 
   // A AND B MERGES
@@ -198,7 +195,6 @@ module tbr_list
     s4_clear_r        <= s3_clear_r || !i_rst_n;
   end
 
-  cand_t [1:0][LIST_AB-1:0] ab_done;
 
   // The small build merges without padding.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -208,7 +204,12 @@ module tbr_list
   assign pad_cand = '{absent: 1'b1, default: '0};
 
   for (genvar list = 0; list < 2; list++) begin : g_ab
-    cand_t [NET-1:0] in1;
+    cand_t [LIST_AB-1:0] s1_r;
+    cand_t [   LIVE-1:0] s2_r;
+    cand_t [   LIVE-1:0] s3_r;
+    cand_t [   LIVE-1:0] s4_r;
+    cand_t [LIST_AB-1:0] done;
+    cand_t [    NET-1:0] in1;
     cand_t [NET-1:0] in2;
     cand_t [NET-1:0] in3;
     cand_t [NET-1:0] in4;
@@ -224,7 +225,7 @@ module tbr_list
     // Stage 1: A takes E1 and E3, B takes E2 and E4
     for (genvar pos = 0; pos < NET; pos++) begin : g_in1
       if (pos < LIST_AB) begin : g_list
-        assign in1[pos] = s1_ab_r[list][pos];
+        assign in1[pos] = s1_r[pos];
       end else if (pos == NET - 1) begin : g_first
         assign in1[pos] = e_new[list];
       end else if (pos == NET - 2) begin : g_second
@@ -255,33 +256,33 @@ module tbr_list
         assign in2[pos] = pad_cand;
       end else begin : g_live2
         assign live1[ab_slot(1, pos)] = out1[pos];
-        assign in2[pos]               = s2_ab_r[list][ab_slot(1, pos)];
+        assign in2[pos]               = s2_r[ab_slot(1, pos)];
       end
 
       if (ab_pad(2, pos)) begin : g_pad3
         assign in3[pos] = pad_cand;
       end else begin : g_live3
         assign live2[ab_slot(2, pos)] = out2[pos];
-        assign in3[pos]               = s3_ab_r[list][ab_slot(2, pos)];
+        assign in3[pos]               = s3_r[ab_slot(2, pos)];
       end
 
       if (ab_pad(3, pos)) begin : g_pad4
         assign in4[pos] = pad_cand;
       end else begin : g_live4
         assign live3[ab_slot(3, pos)] = out3[pos];
-        assign in4[pos]               = s4_ab_r[list][ab_slot(3, pos)];
+        assign in4[pos]               = s4_r[ab_slot(3, pos)];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      s2_ab_r[list] <= live1;
-      s3_ab_r[list] <= live2;
-      s4_ab_r[list] <= live3;
+      s2_r <= live1;
+      s3_r <= live2;
+      s4_r <= live3;
       if (!i_rst_n) begin
         for (int idx = 0; idx < LIVE; idx++) begin
-          s2_ab_r[list][idx].absent <= 1'b1;
-          s3_ab_r[list][idx].absent <= 1'b1;
-          s4_ab_r[list][idx].absent <= 1'b1;
+          s2_r[idx].absent <= 1'b1;
+          s3_r[idx].absent <= 1'b1;
+          s4_r[idx].absent <= 1'b1;
         end
       end
     end
@@ -326,9 +327,18 @@ module tbr_list
     // Stage 4: drop the selected head, or every entry when the context starts a job or is idle
     always_comb begin
       for (int idx = 0; idx < LIST_AB; idx++) begin
-        ab_done[list][idx] = s4_drop_r[list] ? out4[idx+1] : out4[idx];
+        done[idx] = s4_drop_r[list] ? out4[idx+1] : out4[idx];
         if (s4_clear_r) begin
-          ab_done[list][idx].absent = 1'b1;
+          done[idx].absent = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      s1_r <= done;
+      if (!i_rst_n) begin
+        for (int idx = 0; idx < LIST_AB; idx++) begin
+          s1_r[idx].absent <= 1'b1;
         end
       end
     end
@@ -438,7 +448,6 @@ module tbr_list
 
   // Only the absent flags are control state, and the data of an absent record is never used.
   always_ff @(posedge i_clk) begin
-    s1_ab_r       <= ab_done;
     s1_e_exact_r  <= i_s4_parent_exact;
     s1_e_leaves_r <= i_s4_leaves;
     s1_e_r        <= i_s4_child;
@@ -451,12 +460,6 @@ module tbr_list
     for (int idx = 0; idx < LEAF_MAX; idx++) begin
       if (i_s4_drop || !i_rst_n) begin
         s1_leaf_r[idx].absent <= 1'b1;
-      end
-    end
-    for (int idx = 0; idx < LIST_AB; idx++) begin
-      if (!i_rst_n) begin
-        s1_ab_r[LIST_A][idx].absent <= 1'b1;
-        s1_ab_r[LIST_B][idx].absent <= 1'b1;
       end
     end
   end
@@ -496,9 +499,9 @@ module tbr_list
   end
 
   a_a_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_sorted(ab_done[LIST_A]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_sorted(g_ab[LIST_A].done));
   a_b_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_sorted(ab_done[LIST_B]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_sorted(g_ab[LIST_B].done));
   a_e_sorted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s4_write |-> e_sorted);
   a_leaf_sorted :

@@ -95,9 +95,9 @@ module tbr_srch
 
   // PENDING JOB AND JOB REGISTERS
   logic                                pend_valid_r;
-  search_t                             pend_r;
+  job_rec_t                            pend_r;
   logic                                pend_stale;
-  search_t [  THREADS-1:0]             job_r;
+  job_rec_t [ THREADS-1:0]             job_r;
 
   // CONTEXT PIPELINE
   ctl_t                                ctl1_r;
@@ -110,8 +110,8 @@ module tbr_srch
 
   // Only some fields of these records are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  search_t                             job1;
-  search_t                             job_next_r;
+  job_rec_t                            job1;
+  job_rec_t                            job_next_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LIST INTERFACE
@@ -290,7 +290,7 @@ module tbr_srch
       .i_s1_qam      (job1.tag.qam),
       .i_s1_y_hat    (job1.y_hat),
       .i_s1_r_diag   (job1.r_diag),
-      .i_s1_r_off    (job1.r_off),
+      .i_s1_r_upper  (job1.r_upper),
       .i_s4_iter     (ctl4_r.iter),
       .o_s4_child    (child),
       .o_s4_first_inc(first_inc),
@@ -461,10 +461,18 @@ module tbr_srch
   // an accepted load. This keeps the stop decision of stage 4 off the enable of the whole record.
   always_ff @(posedge i_clk) begin
     if (i_load_valid && (!pend_valid_r || inject)) begin
-      pend_r <= i_search;
+      pend_r.tag   <= i_search.tag;
+      pend_r.cap   <= i_search.cap;
+      pend_r.y_hat <= i_search.y_hat;
       for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+        pend_r.r_diag[layer] <= i_search.r_diag[layer];
         if ($signed(i_search.r_diag[layer]) <= 0) begin
           pend_r.r_diag[layer] <= LAT_W'(1);
+        end
+      end
+      for (int row = 0; row < MAX_LAYERS; row++) begin
+        for (int col = row + 1; col < MAX_LAYERS; col++) begin
+          pend_r.r_upper[upper_index(row, col)] <= i_search.r_off[row][col];
         end
       end
     end

@@ -10,7 +10,7 @@ module tbr_srch_expand
     input logic        [     QAM_W-1:0]                 i_s1_qam,
     input cplx_lat_t   [MAX_LAYERS-1:0]                 i_s1_y_hat,
     input logic signed [MAX_LAYERS-1:0][     LAT_W-1:0] i_s1_r_diag,  // clamped to 1 or more
-    input cplx_lat_t   [MAX_LAYERS-1:0][MAX_LAYERS-1:0] i_s1_r_off,
+    input cplx_lat_t   [   UPPER_N-1:0]                 i_s1_r_upper, // r_off above the diagonal
 
     // STAGE 4
     input  logic [  ITER_W-1:0]             i_s4_iter,
@@ -80,12 +80,22 @@ module tbr_srch_expand
     slice1.neg      = part_res1[RES_W-1];
     slice1.part_res = part_res1;
     slice1.r_kk     = LAT_W'(i_s1_r_diag[layer1]);
-    slice1.r_cross  = i_s1_r_off[target1][layer1];
+    slice1.r_cross  = '0;
+    for (int layer = 1; layer < MAX_LAYERS; layer++) begin
+      if (int'(layer1) == layer) begin
+        slice1.r_cross = i_s1_r_upper[upper_index(layer - 1, layer)];
+      end
+    end
 
     // Row of the next layer, zero left of the path
-    y_target1       = i_s1_y_hat[target1];
-    for (int col = 0; col < MAX_LAYERS; col++) begin
-      row1[col] = (col > int'(target1)) ? i_s1_r_off[target1][col] : '0;
+    y_target1 = i_s1_y_hat[target1];
+    row1      = '0;
+    for (int row = 0; row + 1 < MAX_LAYERS; row++) begin
+      for (int col = row + 1; col < MAX_LAYERS; col++) begin
+        if (int'(target1) == row) begin
+          row1[col] = i_s1_r_upper[upper_index(row, col)];
+        end
+      end
     end
   end
 

@@ -223,29 +223,31 @@ Stage plan
 Each thread holds one context, which moves through the four stage registers
 with it. The lists of a thread therefore travel with the thread, and the
 merge networks are spread over the stages that it passes. A second set of
-registers per thread holds its job (``y_hat``, ``r_diag``, ``r_off``, tag and
-cap).
+registers per thread holds its job (``y_hat``, ``r_diag``, the entries of
+``r_off`` above the diagonal, tag and cap).
 
 =====  ========================================  ================================
 Stage  In the loop                               Beside the loop
 =====  ========================================  ================================
-1      Start a pending job in an idle context.   First A and B merge level, with
-       Select ``cb`` by the last pre-decision.   ``cb`` removed and E inserted.
-       Select ``r_k`` and the row                Exact metrics of E. Leaf merge
-       ``r_off[k-1]`` of the next layer.         levels 1 and 2
+1      Start a pending job in an idle context.   First A and B merge level. Exact
+       Select ``cb`` by the last pre-decision.   metrics of E. Leaf column
+       Select ``r_k`` and the row                insertion
+       ``r_off[k-1]`` of the next layer.
        Differences of the other heads to ``cb``
 2      Form ``a`` and the multiples ``j r_k``    Second merge level. Leaf merge
-       by shift-and-add, and compare ``a`` with  levels 3 and 4. Products of the
-       every multiple, giving ``q``. Least of    ``cb`` path for ``b_(k-1)`` and
-       the other heads                           the adder tree of the partial
-                                                 residual
-3      Child symbols from ``q``. Child errors    Third merge level. Last leaf
-       ``p`` from the selected multiples         merge level and worst leaf.
-                                                 ``r_off[k-1][k]`` times each
-                                                 child symbol
+       by shift-and-add, and compare ``a`` with  level at distance 2. Products of
+       every multiple, giving ``q``. Least of    the ``cb`` path for ``b_(k-1)``
+       the other heads                           and the adder tree of the
+                                                 partial residual
+3      Child symbols from ``q``. Child errors    Third merge level. Leaf merge
+       ``p`` from the selected multiples         level at distance 1, worst leaf
+                                                 and the leaf write of the result
+                                                 buffer. ``r_off[k-1][k]`` times
+                                                 each child symbol
 4      Zero-insertion increments. Pre-decision   Fourth merge level (large
-       and termination test                      build). Exact squares. Child
-                                                 metrics and residuals. Retire
+       and termination test                      build) and removal of ``cb``.
+                                                 Exact squares. Child metrics
+                                                 and residuals. Retire
 =====  ========================================  ================================
 
 Stage 1 only selects. The layer of ``cb`` follows from the depth of the
@@ -264,18 +266,45 @@ The error magnitudes need no absolute value, because ``q`` tells the sign of
 product in stage 4. Its sum with the parent's exact metric is formed in the
 next pass, when E is read, because that sum is never compared.
 
+Merges
+~~~~~~
+
 The A and B merges are bitonic. The list (ascending), absent padding and the
 two new entries (descending) form a bitonic sequence of 16 in the large build
-(8 without padding in the small build), which is merged in 4 (3) levels. The leaf merge
-first keeps the lesser of leaf ``LEAF_MAX - 1 - n`` and new leaf ``n`` and
-then sorts the bitonic result in 4 (3) levels. The leaf list in the RTL
+(8 without padding in the small build), which is merged in 4 (3) levels, one
+per stage. The new entries are E1 and E3 for A and E2 and E4 for B.
+
+The current best is not taken out at the input. It is the least record of the
+merge that it belongs to (A for ``cb`` from A or from E, since E1 goes to A,
+and B for ``cb`` from B), so the merge runs on the whole list and the new list
+is taken from the second entry of its result. The select of stage 1 and the
+``busy`` flag therefore reach the merges only as registered flags, which act
+after the last level together with the clearing of an idle or starting
+context. In greedy completion ``cb`` comes from E without being the least entry
+of A, but A and B are not read again in that mode.
+
+Both inputs of a merge are sorted, so many compare-exchanges have a known
+outcome: a list entry against a later list entry, and any record against
+padding. The networks are built without them. Of the 32 compare-exchanges per
+list in the large build, 16 remain (2, 2, 6 and 6 by level), and the stage
+registers hold only the 12 positions that are not padding.
+
+The leaf merge first keeps the lesser of leaf ``LEAF_MAX - 1 - n`` and new
+leaf ``n`` and then sorts the bitonic result in 4 (3) levels. The keep step
+and the levels at distances of 4 or more move new leaf ``n`` only within the
+column of leaves 4 apart that ends at leaf ``LEAF_MAX - 1 - n``. Stage 1
+evaluates them at once, comparing each new leaf with every leaf of its column
+and inserting it there, with the largest record of the column dropped.
+Stages 2 and 3 run the levels at distances 2 and 1. The leaf list in the RTL
 always keeps ``LEAF_MAX`` leaves, and ``count`` and the output mask apply
 ``list``.
 
 A thread that stops hands its result over in its next pass, which is also
 the first pass of the job that replaces it. Stages 1 to 3 of that pass merge
-the last new leaves and write the leaf list into the result buffer. A new job
-never makes leaves in its first pass, because ``levels >= 2``.
+the last new leaves and write the leaf list into the result buffer. A leaf is
+written when it is present and its index is below ``list``, which is the same
+mask as ``count`` because absent leaves sort last. A new job never makes
+leaves in its first pass, because ``levels >= 2``.
 
 Timing
 ~~~~~~
@@ -361,7 +390,11 @@ The buffer has two entries in the large build and four in the small build, so
 that it stays within 4,096 bits of flops. When every entry is taken, the
 thread keeps its context and retries in each later pass. These waiting passes
 make no expansion and do not count in ``used``. Results leave in the order the
-threads stopped.
+threads stopped. The signal ``result_wait`` inside the engine is high in
+stage 4 of every such waiting pass (a thread that would stop, finds the buffer
+full and is not stale). The testbenches observe it there, as
+``g_engine[i].u_srch.result_wait`` at the top level, to count the passes lost
+to a full result buffer.
 
 A reset discards every thread, the pending job and the result buffer. While
 ``i_rst_n`` is low, ``o_load_ready`` and ``o_result_valid`` are low, and the

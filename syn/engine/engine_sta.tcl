@@ -21,18 +21,18 @@ report_wns
 # A flop is named by the net on its output. Where a register feeds a wire of another name
 # unchanged, the netlist may carry the alias instead, so the aliases are listed with the part.
 set parts {
-  {list_a      {^(a1|a2|head_a|u_list\.o_s1_head_a|u_list\.g_ab\[0\]\.s1_r)$}}
-  {list_b      {^(b1|b2|head_b|u_list\.o_s1_head_b|u_list\.g_ab\[1\]\.s1_r)$}}
-  {list_e      {^u_list\.s1_e_}}
+  {list_a      {^(a1|a2|head_a|u_list\.o_s1_head_a|u_list\.g_ab\[0\]\.(s1_r|in1))$}}
+  {list_b      {^(b1|b2|head_b|u_list\.o_s1_head_b|u_list\.g_ab\[1\]\.(s1_r|in1))$}}
+  {list_e      {^(e1|e2|head_e|u_list\.(o_s1_head_e|s1_e_.*|e_full|e_new|e_cand|e_leaf))$}}
   {leaf_list   {^u_list\.s1_leaf_r$}}
-  {merge_ab    {^u_list\.(g_ab\[[01]\]\.s[234]_r|s[234]_drop_r|s[234]_clear_r)$}}
+  {merge_ab    {^u_list\.(g_ab\[[01]\]\.(s[234]_r|in[234])|s[234]_drop_r|s[234]_clear_r)$}}
   {merge_leaf  {^(list_worst|list_no_leaf|u_list\.(s[234]_leaf_r|s4_worst_.*|o_s4_.*))$}}
   {job_thread  {^job_r$}}
   {job_next    {^job_next_r$}}
   {job_pending {^(pend_r|pend_valid_r)$}}
   {job_stage4  {^(job4_tag_r|job4_cap_r)$}}
   {result_buf  {^(buf_r|buf_resv_r|buf_filled_r|buf_wr_r|buf_rd_r)$}}
-  {expansion   {^(u_expand\.|node4|other2_r|least3_r|least4_r)}}
+  {expansion   {^(u_expand\.|node4|child|other2_r|least3_r|least4_r)}}
   {context     {^ctl}}
 }
 array set flops {}

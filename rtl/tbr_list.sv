@@ -50,7 +50,7 @@ module tbr_list
   // only positions that are not padding are registered. Bit 2 of a position is its padding flag
   // after the level, bits 1:0 the operation of the pair it leads in that level.
   function automatic logic [NET-1:0][2:0] ab_plan(int level);
-    int                  kind     [NET];
+    int                  kind [NET];
     int                  held;
     logic [NET-1:0][2:0] plan;
     for (int pos = 0; pos < NET; pos++) begin
@@ -65,17 +65,17 @@ module tbr_list
             plan[pos][1:0] = OP_KEEP;
           end else if (kind[pos] == KIND_PAD || (kind[pos] >= 0 && kind[pos+(NET>>lvl)] >= 0)) begin
             if (kind[pos] == KIND_PAD || kind[pos] > kind[pos+(NET>>lvl)]) begin
-              plan[pos][1:0] = OP_SWAP;
-              held           = kind[pos];
-              kind[pos]      = kind[pos+(NET>>lvl)];
-              kind[pos+(NET>>lvl)]    = held;
+              plan[pos][1:0]       = OP_SWAP;
+              held                 = kind[pos];
+              kind[pos]            = kind[pos+(NET>>lvl)];
+              kind[pos+(NET>>lvl)] = held;
             end else begin
               plan[pos][1:0] = OP_KEEP;
             end
           end else begin
-            plan[pos][1:0] = OP_COMPARE;
-            kind[pos]      = KIND_MIXED;
-            kind[pos+(NET>>lvl)]    = KIND_MIXED;
+            plan[pos][1:0]       = OP_COMPARE;
+            kind[pos]            = KIND_MIXED;
+            kind[pos+(NET>>lvl)] = KIND_MIXED;
           end
         end
       end
@@ -140,28 +140,28 @@ module tbr_list
 
   // STAGE REGISTERS
   // A and B are held per list in g_ab.
-  cand_t [  LIST_E-1:0]                       s1_e_r;
-  logic                                       s1_e_leaves_r;
-  logic  [METRIC_W-1:0]                       s1_e_exact_r;
-  node_t [LEAF_MAX-1:0]                       s1_leaf_r;
+  cand_t [  LIST_E-1:0] s1_e_r;
+  logic                 s1_e_leaves_r;
+  logic  [METRIC_W-1:0] s1_e_exact_r;
+  node_t [LEAF_MAX-1:0] s1_leaf_r;
 
-  logic  [     1:0]                           s2_drop_r;  // by list, drop the head of the merge
-  logic  [     1:0]                           s3_drop_r;
-  logic  [     1:0]                           s4_drop_r;
-  logic                                       s2_clear_r;
-  logic                                       s3_clear_r;
-  logic                                       s4_clear_r;
-  node_t [LEAF_MAX-1:0]                       s2_leaf_r;
-  node_t [LEAF_MAX-1:0]                       s3_leaf_r;
-  node_t [LEAF_MAX-1:0]                       s4_leaf_r;
-  logic                                       s4_worst_absent_r;
-  logic  [METRIC_W-1:0]                       s4_worst_approx_r;
+  logic  [         1:0] s2_drop_r;  // by list, drop the head of the merge
+  logic  [         1:0] s3_drop_r;
+  logic  [         1:0] s4_drop_r;
+  logic                 s2_clear_r;
+  logic                 s3_clear_r;
+  logic                 s4_clear_r;
+  node_t [LEAF_MAX-1:0] s2_leaf_r;
+  node_t [LEAF_MAX-1:0] s3_leaf_r;
+  node_t [LEAF_MAX-1:0] s4_leaf_r;
+  logic                 s4_worst_absent_r;
+  logic  [METRIC_W-1:0] s4_worst_approx_r;
 
   // STAGE 1: E WITH EXACT METRICS
-  cand_t [  LIST_E-1:0]                       e_full;
-  cand_t [       1:0]                       e_cand;
-  cand_t [  LIST_E-1:0]                       e_new;
-  node_t [  LIST_E-1:0]                       e_leaf;
+  cand_t [  LIST_E-1:0] e_full;
+  cand_t [         1:0] e_cand;
+  cand_t [  LIST_E-1:0] e_new;
+  node_t [  LIST_E-1:0] e_leaf;
 
   always_comb begin
     for (int idx = 0; idx < LIST_E; idx++) begin
@@ -198,7 +198,7 @@ module tbr_list
 
   // The small build merges without padding.
   /* verilator lint_off UNUSEDSIGNAL */
-  cand_t                    pad_cand;
+  cand_t pad_cand;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign pad_cand = '{absent: 1'b1, default: '0};
@@ -210,16 +210,16 @@ module tbr_list
     cand_t [   LIVE-1:0] s4_r;
     cand_t [LIST_AB-1:0] done;
     cand_t [    NET-1:0] in1;
-    cand_t [NET-1:0] in2;
-    cand_t [NET-1:0] in3;
-    cand_t [NET-1:0] in4;
-    cand_t [NET-1:0] out4;
+    cand_t [    NET-1:0] in2;
+    cand_t [    NET-1:0] in3;
+    cand_t [    NET-1:0] in4;
+    cand_t [    NET-1:0] out4;
 
     // Padding positions of the level outputs are not read.
     /* verilator lint_off UNUSEDSIGNAL */
-    cand_t [NET-1:0] out1;
-    cand_t [NET-1:0] out2;
-    cand_t [NET-1:0] out3;
+    cand_t [    NET-1:0] out1;
+    cand_t [    NET-1:0] out2;
+    cand_t [    NET-1:0] out3;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Stage 1: A takes E1 and E3, B takes E2 and E4
@@ -354,8 +354,8 @@ module tbr_list
 
   always_comb begin
     for (int col = 0; col < LIST_E; col++) begin
-      node_t                    add;
-      logic  [    COLUMN-1:0] ahead;
+      node_t              add;
+      logic  [COLUMN-1:0] ahead;
       add = e_leaf[LIST_E-1-col];
       for (int row = 0; row < COLUMN; row++) begin
         ahead[row] = ahead_of(add[NODE_W-1-:KEY_W], s1_leaf_r[col+LIST_E*row][NODE_W-1-:KEY_W]);

@@ -4,7 +4,9 @@ module tbr_list_level #(
     parameter int W = 64,  // record width
     parameter int KEY_W = 34,  // absent flag and sort key in the top bits of a record
     parameter int DIST = 8,  // compare distance, a power of two below N
-    parameter logic [N-1:0][1:0] OPS = '{default: 2'd2}  // per lower index: 0 keep, 1 swap, 2 compare
+    parameter logic [N-1:0][1:0] OPS = '{
+        default: 2'd2
+    }  // per lower index: 0 keep, 1 swap, 2 compare
 ) (
     input  logic [N-1:0][W-1:0] i_rec,
     output logic [N-1:0][W-1:0] o_rec

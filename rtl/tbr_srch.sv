@@ -94,50 +94,50 @@ module tbr_srch
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PENDING JOB AND JOB REGISTERS
-  logic                                pend_valid_r;
-  job_rec_t                            pend_r;
-  logic                                pend_stale;
-  job_rec_t [ THREADS-1:0]             job_r;
+  logic                                 pend_valid_r;
+  job_rec_t                             pend_r;
+  logic                                 pend_stale;
+  job_rec_t [  THREADS-1:0]             job_r;
 
   // CONTEXT PIPELINE
-  ctl_t                                ctl1_r;
-  ctl_t                                ctl2_r;
-  ctl_t                                ctl3_r;
-  ctl_t                                ctl4_r;
-  ctl_t                                ctl1;
-  ctl_t                                ctl1_nxt;
-  logic                                inject;
+  ctl_t                                 ctl1_r;
+  ctl_t                                 ctl2_r;
+  ctl_t                                 ctl3_r;
+  ctl_t                                 ctl4_r;
+  ctl_t                                 ctl1;
+  ctl_t                                 ctl1_nxt;
+  logic                                 inject;
 
   // Only some fields of these records are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  job_rec_t                            job1;
-  job_rec_t                            job_next_r;
+  job_rec_t                             job1;
+  job_rec_t                             job_next_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LIST INTERFACE
-  logic    [          1:0][CAND_W-1:0] head_a;
-  logic    [          1:0][CAND_W-1:0] head_b;
-  logic    [          1:0][CAND_W-1:0] head_e;
-  logic    [ LEAF_MAX-1:0][NODE_W-1:0] fin_leaves;
-  logic                                list_full;
-  logic    [ METRIC_W-1:0]             list_worst;
-  logic                                list_no_leaf;
-  logic    [   LIST_E-1:0][CAND_W-1:0] child;
-  logic    [ METRIC_W-1:0]             first_inc;
-  logic                                child_leaves;
-  logic    [   CAND_W-1:0]             node4_flat;
+  logic     [          1:0][CAND_W-1:0] head_a;
+  logic     [          1:0][CAND_W-1:0] head_b;
+  logic     [          1:0][CAND_W-1:0] head_e;
+  logic     [ LEAF_MAX-1:0][NODE_W-1:0] fin_leaves;
+  logic                                 list_full;
+  logic     [ METRIC_W-1:0]             list_worst;
+  logic                                 list_no_leaf;
+  logic     [   LIST_E-1:0][CAND_W-1:0] child;
+  logic     [ METRIC_W-1:0]             first_inc;
+  logic                                 child_leaves;
+  logic     [   CAND_W-1:0]             node4_flat;
 
   // Only some fields of these records are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  cand_t                               node4;
+  cand_t                                node4;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RESULT BUFFER
-  entry_t  [BUF_DEPTH-1:0]             buf_r;
-  logic    [BUF_DEPTH-1:0]             buf_resv_r;
-  logic    [BUF_DEPTH-1:0]             buf_filled_r;
-  logic    [BUF_PTR_W-1:0]             buf_wr_r;
-  logic    [BUF_PTR_W-1:0]             buf_rd_r;
+  entry_t   [BUF_DEPTH-1:0]             buf_r;
+  logic     [BUF_DEPTH-1:0]             buf_resv_r;
+  logic     [BUF_DEPTH-1:0]             buf_filled_r;
+  logic     [BUF_PTR_W-1:0]             buf_wr_r;
+  logic     [BUF_PTR_W-1:0]             buf_rd_r;
 
   // STAGE 1: START A PENDING JOB
   assign pend_stale = is_stale(pend_r.tag, i_epoch);
@@ -386,14 +386,14 @@ module tbr_srch
     end
   end
 
-  assign retire   = want_retire && grant && !stale4;
+  assign retire = want_retire && grant && !stale4;
 
   // Read by the testbench only, which counts the passes lost to a full result buffer
   /* verilator lint_off UNUSEDSIGNAL */
   logic result_wait;
   /* verilator lint_on UNUSEDSIGNAL */
   assign result_wait = want_retire && !grant && !stale4;
-  assign s4_drop  = stale4;
+  assign s4_drop = stale4;
   assign s4_write = expand4 && !stale4;
 
   always_comb begin

@@ -5,12 +5,12 @@ module tbr_srch_expand
     input logic i_clk,
 
     // STAGE 1
-    input logic        [    CAND_W-1:0]                 i_s1_node,    // the current best
-    input logic        [   LAYER_W-1:0]                 i_s1_layers,
-    input logic        [     QAM_W-1:0]                 i_s1_qam,
-    input cplx_lat_t   [MAX_LAYERS-1:0]                 i_s1_y_hat,
-    input logic signed [MAX_LAYERS-1:0][     LAT_W-1:0] i_s1_r_diag,  // clamped to 1 or more
-    input cplx_lat_t   [   UPPER_N-1:0]                 i_s1_r_upper, // r_off above the diagonal
+    input logic        [    CAND_W-1:0]            i_s1_node,    // the current best
+    input logic        [   LAYER_W-1:0]            i_s1_layers,
+    input logic        [     QAM_W-1:0]            i_s1_qam,
+    input cplx_lat_t   [MAX_LAYERS-1:0]            i_s1_y_hat,
+    input logic signed [MAX_LAYERS-1:0][LAT_W-1:0] i_s1_r_diag,  // clamped to 1 or more
+    input cplx_lat_t   [   UPPER_N-1:0]            i_s1_r_upper, // r_off above the diagonal
 
     // STAGE 4
     input  logic [  ITER_W-1:0]             i_s4_iter,
@@ -83,7 +83,7 @@ module tbr_srch_expand
     slice1.r_cross  = '0;
     for (int layer = 1; layer < MAX_LAYERS; layer++) begin
       if (int'(layer1) == layer) begin
-        slice1.r_cross = i_s1_r_upper[upper_index(layer - 1, layer)];
+        slice1.r_cross = i_s1_r_upper[upper_index(layer-1, layer)];
       end
     end
 

@@ -40,8 +40,13 @@ synth-engine:
 	@mkdir -p $(SRCH_BUILD)/syn
 	syn/engine/run.sh $(SRCH_BUILD)/syn
 
+# Placement reuses a netlist that is newer than the RTL and the synthesis scripts.
+$(SRCH_BUILD)/syn/tbr_srch_netlist.v: $(SRCH_RTL) syn/engine/engine.tcl syn/engine/abc.script syn/engine/run.sh
+	@mkdir -p $(SRCH_BUILD)/syn
+	syn/engine/run.sh $(SRCH_BUILD)/syn
+
 # Global placement, repair and slow-corner timing with parasitics estimated from placement
-place-engine: synth-engine
+place-engine: $(SRCH_BUILD)/syn/tbr_srch_netlist.v
 	OUT=$(abspath $(SRCH_BUILD)/syn) openroad -no_init -exit syn/engine/engine_place.tcl \
 		> $(SRCH_BUILD)/syn/place.rpt
 	grep -e '^worst slack' -e '^tns' -e '^failing endpoints' $(SRCH_BUILD)/syn/place.rpt

@@ -20,6 +20,7 @@ set_max_fanout 16 [current_design]
 # FLOORPLAN AND PLACEMENT
 # The buffers from synthesis are removed, because repair_design rebuilds the trees after placement.
 initialize_floorplan -utilization 40 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
+source $platform/openRoad/make_tracks.tcl
 source $platform/setRC.tcl
 remove_buffers
 place_pins -hor_layers M4 -ver_layers M5

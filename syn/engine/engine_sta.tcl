@@ -25,7 +25,7 @@ set parts {
   {list_b      {^(b1|b2|head_b|u_list\.o_s1_head_b|u_list\.g_ab\[1\]\.(s1_r|in1))$}}
   {list_e      {^(e1|e2|head_e|u_list\.(o_s1_head_e|s1_e_.*|e_full|e_new|e_cand|e_leaf))$}}
   {leaf_list   {^u_list\.s1_leaf_r$}}
-  {merge_ab    {^u_list\.(g_ab\[[01]\]\.(s[234]_r|in[234])|s[234]_drop_r|s[234]_clear_r)$}}
+  {merge_ab    {^u_list\.(g_ab\[[01]\]\.(s[234]_r|in[234]|g_lvl4\..*)|s[234]_drop_r|s[234]_clear_r)$}}
   {merge_leaf  {^(list_worst|list_no_leaf|u_list\.(s[234]_leaf_r|s4_worst_.*|o_s4_.*))$}}
   {job_thread  {^job_r$}}
   {job_next    {^job_next_r$}}

@@ -313,54 +313,74 @@ Timing
 (``read_slang``, ABC mapping to the ASAP7 RVT slow-corner libraries with a
 2,713 ps target and ABC's own buffering) and times the netlist with OpenSTA at
 368.64 MHz. The clock is ideal, there are no wire parasitics, and inputs and
-outputs have zero external delay. The engine has about 144,000 cells, 31,000
-of them flops.
+outputs have zero external delay. The engine has 127,912 cells, 29,744 of them
+flops.
 
 ``make place-engine`` takes that netlist through OpenROAD. It removes the
 synthesis buffers, places the cells at 40% utilization and 50% density, runs
 ``repair_design`` and two passes of ``repair_timing``, and times the result
 at the slow corner with parasitics estimated from placement. The clock is
 still ideal and nothing is routed. Buffer removal inside ``repair_timing`` is
-skipped, because it crashes the OpenROAD build that we use.
+skipped, because it crashes the OpenROAD build that we use. The target reuses
+a netlist that is newer than the RTL and the synthesis scripts.
 
 We measured:
 
 ==========================================  =====================  ==========================
 Run                                         Worst slack            Failing endpoints
 ==========================================  =====================  ==========================
-``make synth-engine``                       +0.68 ns               none
-``make place-engine``                       -0.11 ns               198 (TNS -6.4 ns)
+``make synth-engine``                       +0.08 ns               none
+``make place-engine``                       not finished
 ==========================================  =====================  ==========================
 
-Before placement the worst register-to-register path takes 2.02 ns, from the
-read pointer of the result buffer back into itself. Most of it is the flop
-driving the wide result select without buffers, which ABC leaves to the
-placement repair. ``o_load_ready`` settles at 1.58 ns, which leaves about
-1.1 ns of the cycle to ``tbr_disp``.
+Before placement the worst path runs from the drop flag of list B in stage 4
+(``s4_drop_r``) into the new list. Its flop drives the 1,580 select inputs of
+the list without buffers, which ABC leaves to the placement repair, and the
+flop output alone takes 1.68 ns. The result buffer read pointer is the next
+such case (slack 0.68 ns). The worst path through logic is the adder tree of
+the partial residual in stage 2, with 0.85 ns of slack. The list merges now
+keep at least 1.15 ns.
 
-Timing after placement is not closed. The failing endpoints are:
+The placement of this netlist has not finished yet, so timing after placement
+is not known for these changes.
 
-* the first level of the A and B merges in stage 1 (41)
-* the first two leaf merge levels in stage 1 (91) and the next two in stage 2
-  (32)
-* the leaf write of the result buffer (31)
-* a few bits of the slicing path and of the child errors (3)
+The engine before these changes gave -0.11 ns with 198 endpoints failing, in
+the first A and B merge level and the leaf merge of stage 1 and in the leaf
+write of the result buffer.
 
-The same run on the engine before this restructuring gave -0.24 ns with 297
-endpoints failing, led by the products of the path in stage 1. Moving them and
-the multiples ``j r_k`` into stage 2 removed that path. Two further changes
-measured worse after placement and were taken out again:
+Area
+~~~~
 
-* forming the head differences for every choice before the select (-0.53 ns,
-  more than 1,000 endpoints)
-* with that, also decoding the level of every head before the select
-  (-0.40 ns, 936 endpoints)
+``make synth-engine`` ends with the flops of the netlist counted by part. A
+flop is named by the net on its output, and where that net carries the name of
+a wire that the register drives unchanged, the alias is counted with the
+register. Large build:
 
-Both add load to the context and head registers, which also drive the merges.
-In the first run the worst path ran from the ``busy`` flag of the context
-through its buffer tree into the first A and B merge level. The next step is
-a copy of the head and context registers for the engine, so that the merge
-networks get their own drivers.
+=============================================  ======
+Part                                            Flops
+=============================================  ======
+List A (stage 1)                                1,580
+List B (stage 1)                                1,580
+List E with the parent's exact metric             584
+Leaf list (stage 1)                             1,696
+A and B merge registers, stages 2 to 4         11,385
+Leaf merge registers, stages 2 to 4             5,113
+Job records, per thread (``job_r``)             1,796
+Job record read ahead (``job_next_r``)            391
+Pending register                                  450
+Tag and cap of stage 4                             65
+Result buffer                                   3,522
+Expansion pipeline                              1,522
+Contexts                                           60
+Total                                          29,744
+=============================================  ======
+
+The merge registers of A and B hold 12 records per list and stage, where they
+held 16 before (4 padding records). A job record keeps the 6 entries of
+``r_off`` above the diagonal instead of all 16. The result buffer holds two
+entries of 1,758 bits. A leaf list of 16 leaves is 1,696 flops wherever it is
+held, and the leaf merge registers add only the key of the worst leaf (25
+flops), so they carry no padding.
 
 Ports and handshakes
 --------------------

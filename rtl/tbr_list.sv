@@ -195,7 +195,6 @@ module tbr_list
     s4_clear_r        <= s3_clear_r || !i_rst_n;
   end
 
-
   // The small build merges without padding.
   /* verilator lint_off UNUSEDSIGNAL */
   cand_t pad_cand;

@@ -330,7 +330,7 @@ We measured:
 Run                                         Worst slack            Failing endpoints
 ==========================================  =====================  ==========================
 ``make synth-engine``                       +0.08 ns               none
-``make place-engine``                       not finished
+``make place-engine``                       +0.004 ns              none
 ==========================================  =====================  ==========================
 
 Before placement the worst path runs from the drop flag of list B in stage 4
@@ -341,8 +341,12 @@ such case (slack 0.68 ns). The worst path through logic is the adder tree of
 the partial residual in stage 2, with 0.85 ns of slack. The list merges now
 keep at least 1.15 ns.
 
-The placement of this netlist has not finished yet, so timing after placement
-is not known for these changes.
+After placement the engine meets 2,713 ps at the slow corner with 4 ps to
+spare, and ``repair_timing`` leaves no failing endpoint. The worst path runs
+from the key of E1 (``s1_e_r``) through the comparators of the leaf column
+insertion and the select tree of its column into the stage 2 leaf register
+(``s2_leaf_r``). The margin is small, so any logic added to the stage 1 leaf
+insertion must be timed again.
 
 The engine before these changes gave -0.11 ns with 198 endpoints failing, in
 the first A and B merge level and the leaf merge of stage 1 and in the leaf

@@ -223,29 +223,31 @@ Stage plan
 Each thread holds one context, which moves through the four stage registers
 with it. The lists of a thread therefore travel with the thread, and the
 merge networks are spread over the stages that it passes. A second set of
-registers per thread holds its job (``y_hat``, ``r_diag``, ``r_off``, tag and
-cap).
+registers per thread holds its job (``y_hat``, ``r_diag``, the entries of
+``r_off`` above the diagonal, tag and cap).
 
 =====  ========================================  ================================
 Stage  In the loop                               Beside the loop
 =====  ========================================  ================================
-1      Start a pending job in an idle context.   First A and B merge level, with
-       Select ``cb`` by the last pre-decision.   ``cb`` removed and E inserted.
-       Select ``r_k`` and the row                Exact metrics of E. Leaf merge
-       ``r_off[k-1]`` of the next layer.         levels 1 and 2
+1      Start a pending job in an idle context.   First A and B merge level. Exact
+       Select ``cb`` by the last pre-decision.   metrics of E. Leaf column
+       Select ``r_k`` and the row                insertion
+       ``r_off[k-1]`` of the next layer.
        Differences of the other heads to ``cb``
 2      Form ``a`` and the multiples ``j r_k``    Second merge level. Leaf merge
-       by shift-and-add, and compare ``a`` with  levels 3 and 4. Products of the
-       every multiple, giving ``q``. Least of    ``cb`` path for ``b_(k-1)`` and
-       the other heads                           the adder tree of the partial
-                                                 residual
-3      Child symbols from ``q``. Child errors    Third merge level. Last leaf
-       ``p`` from the selected multiples         merge level and worst leaf.
-                                                 ``r_off[k-1][k]`` times each
-                                                 child symbol
+       by shift-and-add, and compare ``a`` with  level at distance 2. Products of
+       every multiple, giving ``q``. Least of    the ``cb`` path for ``b_(k-1)``
+       the other heads                           and the adder tree of the
+                                                 partial residual
+3      Child symbols from ``q``. Child errors    Third merge level. Leaf merge
+       ``p`` from the selected multiples         level at distance 1, worst leaf
+                                                 and the leaf write of the result
+                                                 buffer. ``r_off[k-1][k]`` times
+                                                 each child symbol
 4      Zero-insertion increments. Pre-decision   Fourth merge level (large
-       and termination test                      build). Exact squares. Child
-                                                 metrics and residuals. Retire
+       and termination test                      build) and removal of ``cb``.
+                                                 Exact squares. Child metrics
+                                                 and residuals. Retire
 =====  ========================================  ================================
 
 Stage 1 only selects. The layer of ``cb`` follows from the depth of the
@@ -264,18 +266,45 @@ The error magnitudes need no absolute value, because ``q`` tells the sign of
 product in stage 4. Its sum with the parent's exact metric is formed in the
 next pass, when E is read, because that sum is never compared.
 
+Merges
+~~~~~~
+
 The A and B merges are bitonic. The list (ascending), absent padding and the
 two new entries (descending) form a bitonic sequence of 16 in the large build
-(8 without padding in the small build), which is merged in 4 (3) levels. The leaf merge
-first keeps the lesser of leaf ``LEAF_MAX - 1 - n`` and new leaf ``n`` and
-then sorts the bitonic result in 4 (3) levels. The leaf list in the RTL
+(8 without padding in the small build), which is merged in 4 (3) levels, one
+per stage. The new entries are E1 and E3 for A and E2 and E4 for B.
+
+The current best is not taken out at the input. It is the least record of the
+merge that it belongs to (A for ``cb`` from A or from E, since E1 goes to A,
+and B for ``cb`` from B), so the merge runs on the whole list and the new list
+is taken from the second entry of its result. The select of stage 1 and the
+``busy`` flag therefore reach the merges only as registered flags, which act
+after the last level together with the clearing of an idle or starting
+context. In greedy completion ``cb`` comes from E without being the least entry
+of A, but A and B are not read again in that mode.
+
+Both inputs of a merge are sorted, so many compare-exchanges have a known
+outcome: a list entry against a later list entry, and any record against
+padding. The networks are built without them. Of the 32 compare-exchanges per
+list in the large build, 16 remain (2, 2, 6 and 6 by level), and the stage
+registers hold only the 12 positions that are not padding.
+
+The leaf merge first keeps the lesser of leaf ``LEAF_MAX - 1 - n`` and new
+leaf ``n`` and then sorts the bitonic result in 4 (3) levels. The keep step
+and the levels at distances of 4 or more move new leaf ``n`` only within the
+column of leaves 4 apart that ends at leaf ``LEAF_MAX - 1 - n``. Stage 1
+evaluates them at once, comparing each new leaf with every leaf of its column
+and inserting it there, with the largest record of the column dropped.
+Stages 2 and 3 run the levels at distances 2 and 1. The leaf list in the RTL
 always keeps ``LEAF_MAX`` leaves, and ``count`` and the output mask apply
 ``list``.
 
 A thread that stops hands its result over in its next pass, which is also
 the first pass of the job that replaces it. Stages 1 to 3 of that pass merge
-the last new leaves and write the leaf list into the result buffer. A new job
-never makes leaves in its first pass, because ``levels >= 2``.
+the last new leaves and write the leaf list into the result buffer. A leaf is
+written when it is present and its index is below ``list``, which is the same
+mask as ``count`` because absent leaves sort last. A new job never makes
+leaves in its first pass, because ``levels >= 2``.
 
 Timing
 ~~~~~~
@@ -284,54 +313,78 @@ Timing
 (``read_slang``, ABC mapping to the ASAP7 RVT slow-corner libraries with a
 2,713 ps target and ABC's own buffering) and times the netlist with OpenSTA at
 368.64 MHz. The clock is ideal, there are no wire parasitics, and inputs and
-outputs have zero external delay. The engine has about 144,000 cells, 31,000
-of them flops.
+outputs have zero external delay. The engine has 127,912 cells, 29,744 of them
+flops.
 
 ``make place-engine`` takes that netlist through OpenROAD. It removes the
 synthesis buffers, places the cells at 40% utilization and 50% density, runs
 ``repair_design`` and two passes of ``repair_timing``, and times the result
 at the slow corner with parasitics estimated from placement. The clock is
 still ideal and nothing is routed. Buffer removal inside ``repair_timing`` is
-skipped, because it crashes the OpenROAD build that we use.
+skipped, because it crashes the OpenROAD build that we use. The target reuses
+a netlist that is newer than the RTL and the synthesis scripts.
 
 We measured:
 
 ==========================================  =====================  ==========================
 Run                                         Worst slack            Failing endpoints
 ==========================================  =====================  ==========================
-``make synth-engine``                       +0.68 ns               none
-``make place-engine``                       -0.11 ns               198 (TNS -6.4 ns)
+``make synth-engine``                       +0.08 ns               none
+``make place-engine``                       +0.004 ns              none
 ==========================================  =====================  ==========================
 
-Before placement the worst register-to-register path takes 2.02 ns, from the
-read pointer of the result buffer back into itself. Most of it is the flop
-driving the wide result select without buffers, which ABC leaves to the
-placement repair. ``o_load_ready`` settles at 1.58 ns, which leaves about
-1.1 ns of the cycle to ``tbr_disp``.
+Before placement the worst path runs from the drop flag of list B in stage 4
+(``s4_drop_r``) into the new list. Its flop drives the 1,580 select inputs of
+the list without buffers, which ABC leaves to the placement repair, and the
+flop output alone takes 1.68 ns. The result buffer read pointer is the next
+such case (slack 0.68 ns). The worst path through logic is the adder tree of
+the partial residual in stage 2, with 0.85 ns of slack. The list merges now
+keep at least 1.15 ns.
 
-Timing after placement is not closed. The failing endpoints are:
+After placement the engine meets 2,713 ps at the slow corner with 4 ps to
+spare, and ``repair_timing`` leaves no failing endpoint. The worst path runs
+from the key of E1 (``s1_e_r``) through the comparators of the leaf column
+insertion and the select tree of its column into the stage 2 leaf register
+(``s2_leaf_r``). The margin is small, so any logic added to the stage 1 leaf
+insertion must be timed again.
 
-* the first level of the A and B merges in stage 1 (41)
-* the first two leaf merge levels in stage 1 (91) and the next two in stage 2
-  (32)
-* the leaf write of the result buffer (31)
-* a few bits of the slicing path and of the child errors (3)
+The engine before these changes gave -0.11 ns with 198 endpoints failing, in
+the first A and B merge level and the leaf merge of stage 1 and in the leaf
+write of the result buffer.
 
-The same run on the engine before this restructuring gave -0.24 ns with 297
-endpoints failing, led by the products of the path in stage 1. Moving them and
-the multiples ``j r_k`` into stage 2 removed that path. Two further changes
-measured worse after placement and were taken out again:
+Area
+~~~~
 
-* forming the head differences for every choice before the select (-0.53 ns,
-  more than 1,000 endpoints)
-* with that, also decoding the level of every head before the select
-  (-0.40 ns, 936 endpoints)
+``make synth-engine`` ends with the flops of the netlist counted by part. A
+flop is named by the net on its output, and where that net carries the name of
+a wire that the register drives unchanged, the alias is counted with the
+register. Large build:
 
-Both add load to the context and head registers, which also drive the merges.
-In the first run the worst path ran from the ``busy`` flag of the context
-through its buffer tree into the first A and B merge level. The next step is
-a copy of the head and context registers for the engine, so that the merge
-networks get their own drivers.
+=============================================  ======
+Part                                            Flops
+=============================================  ======
+List A (stage 1)                                1,580
+List B (stage 1)                                1,580
+List E with the parent's exact metric             584
+Leaf list (stage 1)                             1,696
+A and B merge registers, stages 2 to 4         11,385
+Leaf merge registers, stages 2 to 4             5,113
+Job records, per thread (``job_r``)             1,796
+Job record read ahead (``job_next_r``)            391
+Pending register                                  450
+Tag and cap of stage 4                             65
+Result buffer                                   3,522
+Expansion pipeline                              1,522
+Contexts                                           60
+Total                                          29,744
+=============================================  ======
+
+The merge registers of A and B hold 12 records per list and stage, where they
+held 16 before (4 padding records). A job record keeps the 6 entries of
+``r_off`` above the diagonal instead of all 16. The result buffer holds two
+entries of 1,758 bits. A leaf list of 16 leaves is 1,696 flops wherever it is
+held, and the leaf merge registers add only the key of the worst leaf (25
+flops), so they carry no padding.
 
 Ports and handshakes
 --------------------
@@ -361,7 +414,11 @@ The buffer has two entries in the large build and four in the small build, so
 that it stays within 4,096 bits of flops. When every entry is taken, the
 thread keeps its context and retries in each later pass. These waiting passes
 make no expansion and do not count in ``used``. Results leave in the order the
-threads stopped.
+threads stopped. The signal ``result_wait`` inside the engine is high in
+stage 4 of every such waiting pass (a thread that would stop, finds the buffer
+full and is not stale). The testbenches observe it there, as
+``g_engine[i].u_srch.result_wait`` at the top level, to count the passes lost
+to a full result buffer.
 
 A reset discards every thread, the pending job and the result buffer. While
 ``i_rst_n`` is low, ``o_load_ready`` and ``o_result_valid`` are low, and the

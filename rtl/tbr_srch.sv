@@ -94,50 +94,50 @@ module tbr_srch
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PENDING JOB AND JOB REGISTERS
-  logic                                pend_valid_r;
-  search_t                             pend_r;
-  logic                                pend_stale;
-  search_t [  THREADS-1:0]             job_r;
+  logic                                 pend_valid_r;
+  job_rec_t                             pend_r;
+  logic                                 pend_stale;
+  job_rec_t [  THREADS-1:0]             job_r;
 
   // CONTEXT PIPELINE
-  ctl_t                                ctl1_r;
-  ctl_t                                ctl2_r;
-  ctl_t                                ctl3_r;
-  ctl_t                                ctl4_r;
-  ctl_t                                ctl1;
-  ctl_t                                ctl1_nxt;
-  logic                                inject;
+  ctl_t                                 ctl1_r;
+  ctl_t                                 ctl2_r;
+  ctl_t                                 ctl3_r;
+  ctl_t                                 ctl4_r;
+  ctl_t                                 ctl1;
+  ctl_t                                 ctl1_nxt;
+  logic                                 inject;
 
   // Only some fields of these records are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  search_t                             job1;
-  search_t                             job_next_r;
+  job_rec_t                             job1;
+  job_rec_t                             job_next_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LIST INTERFACE
-  logic    [          1:0][CAND_W-1:0] head_a;
-  logic    [          1:0][CAND_W-1:0] head_b;
-  logic    [          1:0][CAND_W-1:0] head_e;
-  logic    [ LEAF_MAX-1:0][NODE_W-1:0] fin_leaves;
-  logic                                list_full;
-  logic    [ METRIC_W-1:0]             list_worst;
-  logic                                list_no_leaf;
-  logic    [   LIST_E-1:0][CAND_W-1:0] child;
-  logic    [ METRIC_W-1:0]             first_inc;
-  logic                                child_leaves;
-  logic    [   CAND_W-1:0]             node4_flat;
+  logic     [          1:0][CAND_W-1:0] head_a;
+  logic     [          1:0][CAND_W-1:0] head_b;
+  logic     [          1:0][CAND_W-1:0] head_e;
+  logic     [ LEAF_MAX-1:0][NODE_W-1:0] fin_leaves;
+  logic                                 list_full;
+  logic     [ METRIC_W-1:0]             list_worst;
+  logic                                 list_no_leaf;
+  logic     [   LIST_E-1:0][CAND_W-1:0] child;
+  logic     [ METRIC_W-1:0]             first_inc;
+  logic                                 child_leaves;
+  logic     [   CAND_W-1:0]             node4_flat;
 
   // Only some fields of these records are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  cand_t                               node4;
+  cand_t                                node4;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RESULT BUFFER
-  entry_t  [BUF_DEPTH-1:0]             buf_r;
-  logic    [BUF_DEPTH-1:0]             buf_resv_r;
-  logic    [BUF_DEPTH-1:0]             buf_filled_r;
-  logic    [BUF_PTR_W-1:0]             buf_wr_r;
-  logic    [BUF_PTR_W-1:0]             buf_rd_r;
+  entry_t   [BUF_DEPTH-1:0]             buf_r;
+  logic     [BUF_DEPTH-1:0]             buf_resv_r;
+  logic     [BUF_DEPTH-1:0]             buf_filled_r;
+  logic     [BUF_PTR_W-1:0]             buf_wr_r;
+  logic     [BUF_PTR_W-1:0]             buf_rd_r;
 
   // STAGE 1: START A PENDING JOB
   assign pend_stale = is_stale(pend_r.tag, i_epoch);
@@ -290,7 +290,7 @@ module tbr_srch
       .i_s1_qam      (job1.tag.qam),
       .i_s1_y_hat    (job1.y_hat),
       .i_s1_r_diag   (job1.r_diag),
-      .i_s1_r_off    (job1.r_off),
+      .i_s1_r_upper  (job1.r_upper),
       .i_s4_iter     (ctl4_r.iter),
       .o_s4_child    (child),
       .o_s4_first_inc(first_inc),
@@ -386,14 +386,14 @@ module tbr_srch
     end
   end
 
-  assign retire   = want_retire && grant && !stale4;
+  assign retire = want_retire && grant && !stale4;
 
   // Read by the testbench only, which counts the passes lost to a full result buffer
   /* verilator lint_off UNUSEDSIGNAL */
   logic result_wait;
   /* verilator lint_on UNUSEDSIGNAL */
   assign result_wait = want_retire && !grant && !stale4;
-  assign s4_drop  = stale4;
+  assign s4_drop = stale4;
   assign s4_write = expand4 && !stale4;
 
   always_comb begin
@@ -461,10 +461,18 @@ module tbr_srch
   // an accepted load. This keeps the stop decision of stage 4 off the enable of the whole record.
   always_ff @(posedge i_clk) begin
     if (i_load_valid && (!pend_valid_r || inject)) begin
-      pend_r <= i_search;
+      pend_r.tag   <= i_search.tag;
+      pend_r.cap   <= i_search.cap;
+      pend_r.y_hat <= i_search.y_hat;
       for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+        pend_r.r_diag[layer] <= i_search.r_diag[layer];
         if ($signed(i_search.r_diag[layer]) <= 0) begin
           pend_r.r_diag[layer] <= LAT_W'(1);
+        end
+      end
+      for (int row = 0; row < MAX_LAYERS; row++) begin
+        for (int col = row + 1; col < MAX_LAYERS; col++) begin
+          pend_r.r_upper[upper_index(row, col)] <= i_search.r_off[row][col];
         end
       end
     end
@@ -494,6 +502,8 @@ module tbr_srch
     o_result.cap     = head.cap;
   end
 
+  // The leaf list is sorted with absent leaves last, so a leaf is kept when it is present and
+  // within the job's list length. The count is only stored, which keeps it off the leaf write.
   always_comb begin
     logic [LIST_W-1:0] list_len;
     list_len = buf_r[ctl3_r.fin_entry].tag.list;
@@ -510,7 +520,7 @@ module tbr_srch
       /* verilator lint_on UNUSEDSIGNAL */
       leaf = node_t'(fin_leaves[idx]);
       fin_out[idx] = '0;
-      if (LEAF_CNT_W'(idx) < fin_count) begin
+      if (!leaf.absent && LIST_W'(idx) < list_len) begin
         fin_out[idx].path   = leaf.path;
         fin_out[idx].approx = leaf.approx;
         fin_out[idx].exact  = leaf.exact;

@@ -85,7 +85,12 @@ module tbr_fv_tb;
   logic       [NUM_CARRIERS-1:0] desc_pop;
   logic       [NUM_CARRIERS-1:0] cmd_ing_done;
   logic       [NUM_CARRIERS-1:0] cmd_egr_done;
+  logic       [NUM_CARRIERS-1:0] cmd_framing;
+  logic                          cmd_block_framing;
+  events_t    [NUM_CARRIERS-1:0] cmd_events;
   int                            cmd_pops = 0;
+  int                            cmd_sat_holds = 0;
+  int                            cmd_sat_clears = 0;
 
   function automatic logic [APB_ADDR_W-1:0] apb_pick_addr();
     int roll;
@@ -95,7 +100,9 @@ module tbr_fv_tb;
     if (roll < 50) return 12'h108;  // descriptor word 2
     if (roll < 85) return 12'h10C;  // push
     if (roll < 88) return 12'h008;  // abort
-    if (roll < 94) return 12'h114;  // queue count
+    if (roll < 92) return 12'h114;  // queue count
+    if (roll < 94) return 12'h128;  // saturated-RE counter
+    if (roll < 95) return 12'h018;  // block framing counter
     return 12'($urandom);
   endfunction
 
@@ -169,6 +176,32 @@ module tbr_fv_tb;
       desc_pop[c] = rst_n && u_cmd.desc_view[c].valid[0] && ($urandom_range(19) == 0);
       cmd_ing_done[c] = ($urandom_range(7) == 0);
       cmd_egr_done[c] = ($urandom_range(7) == 0);
+      cmd_framing[c] = ($urandom_range(3) == 0);
+      cmd_events[c].sat = ($urandom_range(1) == 0) ? EVENT_W'($urandom) : '0;
+      cmd_events[c].rank = ($urandom_range(7) == 0) ? EVENT_W'($urandom) : '0;
+      cmd_events[c].cap = ($urandom_range(3) == 0) ? EVENT_W'($urandom) : '0;
+    end
+    cmd_block_framing = ($urandom_range(3) == 0);
+  end
+
+  // A counter cannot reach 0xFFFF_FFFF in a run, so two are moved close to it now and then.
+  // The checker skips its step check on that cycle, and a saturated counter is left alone.
+  always @(negedge clk) begin
+    if (rst_n && cycle % 2000 == 1000 && u_cmd.u_cmd.cnt_sat_r[0] != '1 &&
+        u_cmd.u_cmd.cnt_block_r != '1) begin
+      force u_cmd.u_cmd.cnt_sat_r[0] = 32'hFFFF_FFC0;
+      force u_cmd.u_cmd.cnt_block_r = 32'hFFFF_FFF8;
+      force u_cmd.u_cmd.u_fv_count.valid_r = 1'b0;
+      release u_cmd.u_cmd.cnt_sat_r[0];
+      release u_cmd.u_cmd.cnt_block_r;
+      release u_cmd.u_cmd.u_fv_count.valid_r;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_cmd.u_cmd.cnt_sat_r[0] == '1) begin
+      if (u_cmd.u_cmd.u_fv_count.clear[2]) cmd_sat_clears <= cmd_sat_clears + 1;
+      else if (cmd_events[0].sat != '0) cmd_sat_holds <= cmd_sat_holds + 1;
     end
   end
 
@@ -188,10 +221,10 @@ module tbr_fv_tb;
       .i_desc_pop         (desc_pop),
       .i_ing_abort_done   (cmd_ing_done),
       .i_egr_abort_done   (cmd_egr_done),
-      .i_framing_inc      ('0),
-      .i_block_framing_inc(1'b0),
+      .i_framing_inc      (cmd_framing),
+      .i_block_framing_inc(cmd_block_framing),
       .i_pivot_flag       ('0),
-      .i_events           ('0)
+      .i_events           (cmd_events)
   );
 
   // INPUT STREAM
@@ -468,8 +501,9 @@ module tbr_fv_tb;
              cmd_pops, ing_pops);
     $display("late grants %0d, slot reuses %0d, engine loads %0d, output stalls %0d", llr_grants,
              pool_reuse, disp_loads, egr_stalls);
+    $display("saturated counter holds %0d, clears %0d", cmd_sat_holds, cmd_sat_clears);
     if (fifo_pops == 0 || cmd_pops == 0 || ing_pops == 0 || llr_grants == 0 || pool_reuse == 0 ||
-        disp_loads == 0 || egr_stalls == 0) begin
+        disp_loads == 0 || egr_stalls == 0 || cmd_sat_holds == 0 || cmd_sat_clears == 0) begin
       $display("TEST FAILED: a property was never exercised");
       $fatal(1);
     end

@@ -30,9 +30,10 @@ FORMAL_SEEDS ?= 1 2 3
 # formal-only history registers that no concurrent property reads, blocking
 # stimulus on the falling edge and bench declarations with initial values. The
 # flop FIFO's own count check is constant at DEPTH = 3, where the count width
-# is exactly full.
+# is exactly full. The bench forces two counters close to saturation, which
+# Verilator reports as a second driver.
 FORMAL_SVA_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
-	-Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-CMPCONST \
+	-Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-CMPCONST -Wno-MULTIDRIVEN \
 	--build-jobs 2 -j 2 +define+TBR_BUILD_SMALL --top-module tbr_fv_tb -CFLAGS -O0
 
 .PHONY: formal test-formal-sva
@@ -64,7 +65,7 @@ test-formal-sva: $(BUILD)/formal/sva/Vtbr_fv_tb
 	@status=0; for s in $(FORMAL_SEEDS); do \
 	  log=$(BUILD)/formal/sva/seed-$$s.log; \
 	  $(BUILD)/formal/sva/Vtbr_fv_tb +verilator+rand+reset+2 +verilator+seed+$$s > $$log 2>&1; \
-	  rc=$$?; echo "formal properties as SVA, seed $$s:"; grep -E "pops|grants|TEST|Error" $$log; \
+	  rc=$$?; echo "formal properties as SVA, seed $$s:"; grep -E "pops|grants|holds|TEST|Error" $$log; \
 	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || status=1; \
 	done; exit $$status
 

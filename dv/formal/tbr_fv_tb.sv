@@ -1,6 +1,6 @@
 // Random-stimulus bench that runs the formal harnesses with their concurrent SVA twins.
 module tbr_fv_tb;
-  import tbr_pkg::*;
+  import tbr_pkg::*, tbr_srch_pkg::*;
 
   localparam int CYCLES = 40000;
 
@@ -493,6 +493,120 @@ module tbr_fv_tb;
       .i_m_tready (egr_ready)
   );
 
+  // LIST MERGES
+  // Keys come from a small range, so ties, equal records and evictions are common.
+  logic [             1:0]             list_sel;
+  logic                                list_clear;
+  logic                                list_fin;
+  logic                                list_write;
+  logic                                list_leaves;
+  logic                                list_drop;
+  logic [    METRIC_W-1:0]             list_parent_exact;
+  logic [      LIST_E-1:0][CAND_W-1:0] list_child;
+  int                                  list_evictions = 0;
+
+  always @(negedge clk) begin
+    cand_t       rec;
+    logic  [4:0] approx;
+    logic  [1:0] iter;
+    list_sel = 2'($urandom);
+    list_clear = ($urandom_range(39) == 0);
+    list_fin = ($urandom_range(29) == 0);
+    list_write = ($urandom_range(4) != 0);
+    list_leaves = ($urandom_range(3) == 0);
+    list_drop = ($urandom_range(99) == 0);
+    list_parent_exact = METRIC_W'($urandom_range(40));
+    approx = 5'($urandom_range(12));
+    iter = 2'($urandom);
+    for (int idx = 0; idx < LIST_E; idx++) begin
+      rec = '0;
+      approx = approx + 5'($urandom_range(2));
+      rec.absent = ($urandom_range(5) == 0) && idx >= 2;
+      rec.approx = METRIC_W'(approx);
+      rec.tie = TIE_W'({iter, 2'(idx)});
+      rec.exact = METRIC_W'($urandom_range(7));
+      rec.path = PATH_W'($urandom_range(3));
+      rec.depth = DEPTH_W'($urandom_range(1));
+      list_child[idx] = rec;
+    end
+    if (list_child[2][CAND_W-1]) list_child[3][CAND_W-1] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_list.u_list.u_fv_list.clean_r[3] &&
+        !u_list.u_list.s1_a_r[LIST_AB-1].absent && !u_list.u_list.u_fv_list.a_src_r[3][LIST_AB+1].absent) begin
+      list_evictions <= list_evictions + 1;
+    end
+  end
+
+  tbr_fv_list u_list (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_s1_sel         (list_sel),
+      .i_s1_clear       (list_clear),
+      .i_s3_list        (LIST_W'($urandom_range(1, LEAF_MAX))),
+      .i_s3_fin         (list_fin),
+      .i_s4_write       (list_write),
+      .i_s4_leaves      (list_leaves),
+      .i_s4_parent_exact(list_parent_exact),
+      .i_s4_child       (list_child),
+      .i_s4_drop        (list_drop)
+  );
+
+  // ENGINE
+  // Jobs are small lattices with a positive diagonal. Loads are numbered as the
+  // harness requires, and the tracked job is the fifth after each reset.
+  logic                                    srch_valid;
+  search_t                                 srch_job;
+  logic    [NUM_CARRIERS-1:0][EPOCH_W-1:0] srch_epoch;
+  logic                                    srch_ready;
+  int                                      srch_pops = 0;
+  int                                      srch_tracked = 0;
+
+  initial force u_srch.pick_r = SC_W'(5);
+
+  always @(negedge clk) begin
+    srch_ready = ($urandom_range(9) != 0);
+    if (!srch_valid || srch_job.tag.sc != u_srch.loads_r || !rst_n) begin
+      srch_valid = ($urandom_range(2) == 0);
+      srch_job = '0;
+      srch_job.tag.sc = u_srch.loads_r;
+      srch_job.tag.epoch = srch_epoch[0];
+      srch_job.tag.layers = LAYER_W'($urandom_range(1, MAX_LAYERS));
+      srch_job.tag.qam = QAM_W'(2 * $urandom_range(1, MAX_QAM_BITS / 2));
+      srch_job.tag.list = LIST_W'($urandom_range(1, LEAF_MAX));
+      srch_job.cap = CAP_W'($urandom_range(1, 2));
+      for (int k = 0; k < MAX_LAYERS; k++) begin
+        srch_job.y_hat[k].re = LAT_W'($urandom_range(0, 1200)) - LAT_W'(600);
+        srch_job.y_hat[k].im = LAT_W'($urandom_range(0, 1200)) - LAT_W'(600);
+        srch_job.r_diag[k] = LAT_W'($urandom_range(32, 200));
+        for (int j = 0; j < MAX_LAYERS; j++) begin
+          srch_job.r_off[k][j].re = LAT_W'($urandom_range(0, 100)) - LAT_W'(50);
+          srch_job.r_off[k][j].im = LAT_W'($urandom_range(0, 100)) - LAT_W'(50);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      srch_epoch <= '0;
+    end else begin
+      if ($urandom_range(1999) == 0) srch_epoch[0] <= srch_epoch[0] + 1'b1;
+      if (u_srch.pop) srch_pops <= srch_pops + 1;
+      if (u_srch.pop && u_srch.result.tag.sc == u_srch.pick_r) srch_tracked <= srch_tracked + 1;
+    end
+  end
+
+  tbr_fv_srch u_srch (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_epoch       (srch_epoch),
+      .i_load_valid  (srch_valid),
+      .i_search      (srch_job),
+      .i_result_ready(srch_ready)
+  );
+
   // END OF RUN
   // Each harness must have reached the case its property speaks about.
   initial begin
@@ -502,8 +616,11 @@ module tbr_fv_tb;
     $display("late grants %0d, slot reuses %0d, engine loads %0d, output stalls %0d", llr_grants,
              pool_reuse, disp_loads, egr_stalls);
     $display("saturated counter holds %0d, clears %0d", cmd_sat_holds, cmd_sat_clears);
+    $display("list evictions %0d, engine pops %0d, tracked engine pops %0d", list_evictions,
+             srch_pops, srch_tracked);
     if (fifo_pops == 0 || cmd_pops == 0 || ing_pops == 0 || llr_grants == 0 || pool_reuse == 0 ||
-        disp_loads == 0 || egr_stalls == 0 || cmd_sat_holds == 0 || cmd_sat_clears == 0) begin
+        disp_loads == 0 || egr_stalls == 0 || cmd_sat_holds == 0 || cmd_sat_clears == 0 ||
+        list_evictions == 0 || srch_pops == 0 || srch_tracked == 0) begin
       $display("TEST FAILED: a property was never exercised");
       $fatal(1);
     end

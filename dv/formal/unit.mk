@@ -22,8 +22,11 @@ FORMAL_SV := $(wildcard dv/formal/*.sv)
 FORMAL_RTL := rtl/tbr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv rtl/tbr_cmd.sv \
 	rtl/tbr_ing_out.sv rtl/tbr_ing.sv rtl/tbr_llr.sv rtl/tbr_disp_queue.sv rtl/tbr_disp_pool.sv \
 	rtl/tbr_disp.sv \
-	rtl/tbr_egr_lane.sv rtl/tbr_egr.sv
-FORMAL_TB_SV := $(filter-out dv/formal/tbr_fv_tb.sv,$(FORMAL_SV)) dv/formal/tbr_fv_tb.sv
+	rtl/tbr_egr_lane.sv rtl/tbr_egr.sv \
+	rtl/tbr_srch_pkg.sv rtl/tbr_list_level.sv rtl/tbr_list.sv rtl/tbr_srch_expand.sv rtl/tbr_srch.sv
+# The stand-in expansion is for the proofs only, and the bench runs the real one.
+FORMAL_TB_SV := $(filter-out dv/formal/tbr_fv_tb.sv dv/formal/tbr_fv_srch_expand.sv,$(FORMAL_SV)) \
+	dv/formal/tbr_fv_tb.sv
 FORMAL_SEEDS ?= 1 2 3
 
 # Bench waivers: package parameters that other units use, harness outputs and
@@ -65,7 +68,7 @@ test-formal-sva: $(BUILD)/formal/sva/Vtbr_fv_tb
 	@status=0; for s in $(FORMAL_SEEDS); do \
 	  log=$(BUILD)/formal/sva/seed-$$s.log; \
 	  $(BUILD)/formal/sva/Vtbr_fv_tb +verilator+rand+reset+2 +verilator+seed+$$s > $$log 2>&1; \
-	  rc=$$?; echo "formal properties as SVA, seed $$s:"; grep -E "pops|grants|holds|TEST|Error" $$log; \
+	  rc=$$?; echo "formal properties as SVA, seed $$s:"; grep -E "pops|grants|holds|evictions|TEST|Error" $$log; \
 	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || status=1; \
 	done; exit $$status
 

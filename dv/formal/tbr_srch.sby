@@ -1,0 +1,25 @@
+[tasks]
+small
+large
+
+[options]
+mode bmc
+small: depth 24
+large: depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_srch tbr_pkg.sv tbr_srch_pkg.sv tbr_list_level.sv tbr_list.sv tbr_fv_srch_expand.sv tbr_srch.sv tbr_fv_srch.sv
+large: read_slang -D FORMAL --top tbr_fv_srch tbr_pkg.sv tbr_srch_pkg.sv tbr_list_level.sv tbr_list.sv tbr_fv_srch_expand.sv tbr_srch.sv tbr_fv_srch.sv
+prep -top tbr_fv_srch
+
+[files]
+rtl/tbr_pkg.sv
+rtl/tbr_srch_pkg.sv
+rtl/tbr_list_level.sv
+rtl/tbr_list.sv
+rtl/tbr_srch.sv
+dv/formal/tbr_fv_srch_expand.sv
+dv/formal/tbr_fv_srch.sv

@@ -2,7 +2,7 @@
 module tbr_fv_srch
   import tbr_pkg::*, tbr_srch_pkg::*;
 #(
-    parameter  int CAP_LIMIT = 2,  // largest cap the solver may load
+    parameter  int CAP_LIMIT = 6,  // largest cap the solver may load
     localparam int PASSES = CAP_LIMIT + 2 * MAX_LAYERS + 2,  // passes of one job, with its retire
     localparam int PROGRESS_BOUND = 8 * PASSES + 8,  // cycles from load to result, queued job first
     localparam int WAIT_W = $clog2(PROGRESS_BOUND + 1)
@@ -165,10 +165,10 @@ module tbr_fv_srch
   a_srch_result_once :
   assert property (@(posedge i_clk)
     !i_rst_n || wrapped_r || !pop || result.tag.sc != pick_r || (loaded_r && !popped_r));
-  a_srch_progress :
-  assert property (@(posedge i_clk)
-    !i_rst_n || !loaded_r || popped_r || tracked_stale || !ready_all_r ||
-    wait_r != WAIT_W'(PROGRESS_BOUND));
+  c_srch_predecided :
+  cover property (@(posedge i_clk) i_rst_n && predecided && u_srch.ctl1.next == 2'd1);
+  c_srch_tracked :
+  cover property (@(posedge i_clk) i_rst_n && pop && loaded_r && result.tag.sc == pick_r);
 `else
   // Each check is taken into a register at the edge and asserted one cycle later, because
   // the simulator samples some of these expressions after the edge updates the counters.

@@ -607,6 +607,110 @@ module tbr_fv_tb;
       .i_result_ready(srch_ready)
   );
 
+  // EXPANSION
+  // Any node and lattice, so increments saturate as well.
+  cand_t                                           expand_node;
+  logic        [   LAYER_W-1:0]                    expand_layers;
+  logic        [     QAM_W-1:0]                    expand_qam;
+  cplx_lat_t   [MAX_LAYERS-1:0]                    expand_y_hat;
+  logic signed [MAX_LAYERS-1:0][        LAT_W-1:0] expand_r_diag;
+  cplx_lat_t   [MAX_LAYERS-1:0][   MAX_LAYERS-1:0] expand_r_off;
+  logic        [    ITER_W-1:0]                    expand_iter;
+
+  always @(negedge clk) begin
+    expand_node = cand_t'({8{$urandom}});
+    expand_node.depth = DEPTH_W'($urandom_range(2 * MAX_LAYERS - 1));
+    if ($urandom_range(1) == 0) expand_node.approx = METRIC_W'($urandom_range(1000));
+    expand_layers = LAYER_W'($urandom_range(1, MAX_LAYERS));
+    expand_qam = QAM_W'(2 * $urandom_range(1, MAX_QAM_BITS / 2));
+    expand_y_hat = {MAX_LAYERS{$urandom}};
+    expand_r_diag = {MAX_LAYERS{LAT_W'($urandom_range(1, 400))}};
+    expand_r_off = {MAX_LAYERS * MAX_LAYERS{$urandom}};
+    expand_iter = ITER_W'($urandom);
+  end
+
+  tbr_fv_expand u_expand (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_node  (expand_node),
+      .i_layers(expand_layers),
+      .i_qam   (expand_qam),
+      .i_y_hat (expand_y_hat),
+      .i_r_diag(expand_r_diag),
+      .i_r_off (expand_r_off),
+      .i_iter  (expand_iter)
+  );
+
+  // DISPATCH TO EGRESS
+  // One symbol of 1 to 8 REs after another, completed in random order.
+  logic                       flow_valid;
+  lat_rec_t                   flow_lat;
+  logic                       flow_abort;
+  logic [NUM_ENGINES-1:0]     flow_engine_free;
+  logic                       flow_bypass_free;
+  logic                       flow_done;
+  logic [1:0]                 flow_done_pick;
+  logic [USED_W-1:0]          flow_done_used;
+  logic                       flow_tready;
+  int                         flow_sc = 0;
+  int                         flow_left = 1;
+  int                         flow_checked = 0;
+
+  initial force u_flow.g_carrier[0].pick_r = 8'd3;
+
+  always @(negedge clk) begin
+    flow_abort = ($urandom_range(2999) == 0);
+    flow_engine_free = NUM_ENGINES'($urandom);
+    flow_bypass_free = 1'($urandom);
+    flow_done = ($urandom_range(2) == 0);
+    flow_done_pick = 2'($urandom);
+    flow_done_used = USED_W'($urandom_range(0, 8));
+    flow_tready = ($urandom_range(3) != 0);
+    if (!(flow_valid && !u_flow.lat_ready) || !rst_n) begin
+      flow_valid = ($urandom_range(1) == 0);
+      flow_lat = '0;
+      flow_lat.job.epoch = u_flow.epoch_r[0];
+      flow_lat.job.desc.symbol = 4'd1;
+      flow_lat.job.desc.layers = 3'd2;
+      flow_lat.job.desc.qam = 4'd2;
+      flow_lat.job.desc.list = 5'd2;
+      flow_lat.job.desc.cap = 7'($urandom_range(1, 16));
+      flow_lat.pos.sc = SC_W'(flow_sc);
+      flow_lat.pos.last = (flow_left == 1);
+      flow_lat.pos.erased = ($urandom_range(3) == 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flow_abort) begin
+      flow_sc   <= 0;
+      flow_left <= 1;
+    end else begin
+      if (flow_valid && u_flow.lat_ready) begin
+        flow_sc   <= (flow_left == 1) ? 0 : flow_sc + 1;
+        flow_left <= (flow_left == 1) ? $urandom_range(1, 8) : flow_left - 1;
+      end
+      if (u_flow.g_carrier[0].taken && u_flow.g_carrier[0].taken_r == u_flow.g_carrier[0].pick_r)
+      begin
+        flow_checked <= flow_checked + 1;
+      end
+    end
+  end
+
+  tbr_fv_flow u_flow (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_lat_valid  (flow_valid),
+      .i_lat        (flow_lat),
+      .i_abort      (NUM_CARRIERS'(flow_abort)),
+      .i_engine_free(flow_engine_free),
+      .i_bypass_free(flow_bypass_free),
+      .i_done       (flow_done),
+      .i_done_pick  (flow_done_pick),
+      .i_done_used  (flow_done_used),
+      .i_m_tready   (flow_tready)
+  );
+
   // END OF RUN
   // Each harness must have reached the case its property speaks about.
   initial begin
@@ -618,9 +722,10 @@ module tbr_fv_tb;
     $display("saturated counter holds %0d, clears %0d", cmd_sat_holds, cmd_sat_clears);
     $display("list evictions %0d, engine pops %0d, tracked engine pops %0d", list_evictions,
              srch_pops, srch_tracked);
+    $display("tracked egress pops %0d", flow_checked);
     if (fifo_pops == 0 || cmd_pops == 0 || ing_pops == 0 || llr_grants == 0 || pool_reuse == 0 ||
         disp_loads == 0 || egr_stalls == 0 || cmd_sat_holds == 0 || cmd_sat_clears == 0 ||
-        list_evictions == 0 || srch_pops == 0 || srch_tracked == 0) begin
+        list_evictions == 0 || srch_pops == 0 || srch_tracked == 0 || flow_checked == 0) begin
       $display("TEST FAILED: a property was never exercised");
       $fatal(1);
     end

@@ -1,18 +1,21 @@
 [tasks]
-small
-large
+small build_small bmc
+large build_large bmc
+cover_small build_small cover
 
 [options]
-mode bmc
-small: depth 24
+bmc: mode bmc
+cover: mode cover
+small: depth 28
 large: depth 16
+cover: depth 40
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_srch tbr_pkg.sv tbr_srch_pkg.sv tbr_list_level.sv tbr_list.sv tbr_fv_srch_expand.sv tbr_srch.sv tbr_fv_srch.sv
-large: read_slang -D FORMAL --top tbr_fv_srch tbr_pkg.sv tbr_srch_pkg.sv tbr_list_level.sv tbr_list.sv tbr_fv_srch_expand.sv tbr_srch.sv tbr_fv_srch.sv
+build_small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_srch tbr_pkg.sv tbr_srch_pkg.sv tbr_list_level.sv tbr_list.sv tbr_fv_srch_expand.sv tbr_srch.sv tbr_fv_srch.sv
+build_large: read_slang -D FORMAL --top tbr_fv_srch tbr_pkg.sv tbr_srch_pkg.sv tbr_list_level.sv tbr_list.sv tbr_fv_srch_expand.sv tbr_srch.sv tbr_fv_srch.sv
 prep -top tbr_fv_srch
 
 [files]

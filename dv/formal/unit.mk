@@ -16,7 +16,17 @@ FORMAL_PROOFS := \
 	disp_small:tbr_disp:small \
 	disp_large:tbr_disp:large \
 	egr_small:tbr_egr:small \
-	egr_large:tbr_egr:large
+	egr_large:tbr_egr:large \
+	list_sorted_small:tbr_list:sorted_small \
+	list_a_small:tbr_list:a_small \
+	list_b_small:tbr_list:b_small \
+	list_leaf_small:tbr_list:leaf_small \
+	srch_small:tbr_srch:small \
+	srch_cover:tbr_srch:cover_small \
+	expand_small:tbr_expand:small \
+	expand_large:tbr_expand:large \
+	flow_small:tbr_flow:small \
+	flow_cover:tbr_flow:cover_small
 
 FORMAL_SV := $(wildcard dv/formal/*.sv)
 FORMAL_RTL := rtl/tbr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv rtl/tbr_cmd.sv \
@@ -39,24 +49,35 @@ FORMAL_SVA_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing
 	-Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-CMPCONST -Wno-MULTIDRIVEN \
 	--build-jobs 2 -j 2 +define+TBR_BUILD_SMALL --top-module tbr_fv_tb -CFLAGS -O0
 
-.PHONY: formal test-formal-sva
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 900
+FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
+formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
+
+.PHONY: formal test-formal-sva FORCE
 
 # A proof passes only when sby reports PASS. FAIL, UNKNOWN, ERROR and a
-# timeout all count as failures.
+# timeout all count as failures. Proofs run FORMAL_JOBS at a time.
 formal:
-	@mkdir -p $(BUILD)/formal; status=0; start=$$(date +%s); \
-	for p in $(FORMAL_PROOFS); do \
-	  name=$${p%%:*}; rest=$${p#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
-	  t0=$$(date +%s); \
-	  TMPDIR=/tmp timeout 600 $(SBY) -f -d $(BUILD)/formal/$$name dv/formal/$$file.sby $$task \
-	    > $(BUILD)/formal/$$name.log 2>&1; rc=$$?; \
-	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$$name.log | tail -1); \
-	  [ -n "$$result" ] || result=ERROR; \
-	  [ $$rc -eq 0 ] && [ "$$result" = PASS ] || { status=1; [ $$rc -eq 124 ] && result=TIMEOUT; }; \
-	  printf '%-7s %-16s %4ss  (%s)\n' "$$result" "$$name" "$$(( $$(date +%s) - t0 ))" \
-	    "$(BUILD)/formal/$$name.log"; \
+	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/*.result; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) \
+	  $(patsubst %,$(BUILD)/formal/%.result,$(FORMAL_NAMES)) > /dev/null 2>&1; \
+	status=0; for name in $(FORMAL_NAMES); do \
+	  if [ -f $(BUILD)/formal/$$name.result ]; then cat $(BUILD)/formal/$$name.result; \
+	  else echo "ERROR   $$name (no result)"; status=1; fi; \
+	  grep -q '^PASS' $(BUILD)/formal/$$name.result 2>/dev/null || status=1; \
 	done; \
-	echo "formal: $$(( $$(date +%s) - start ))s"; exit $$status
+	echo "formal: $$(( $$(date +%s) - start ))s with $(FORMAL_JOBS) jobs"; exit $$status
+
+$(BUILD)/formal/%.result: FORCE
+	@t0=$$(date +%s); \
+	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/$* \
+	  dv/formal/$(call formal_field,$*,2).sby $(call formal_field,$*,3) > $(BUILD)/formal/$*.log 2>&1; \
+	rc=$$?; result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -1); \
+	[ -n "$$result" ] || result=ERROR; [ $$rc -eq 124 ] && result=TIMEOUT; \
+	[ $$rc -eq 0 ] || [ "$$result" != PASS ] || result=ERROR; \
+	printf '%-7s %-16s %4ss  (%s)\n' "$$result" "$*" "$$(( $$(date +%s) - t0 ))" \
+	  "$(BUILD)/formal/$*.log" > $@
 
 $(BUILD)/formal/sva/Vtbr_fv_tb: $(FORMAL_TB_SV) $(FORMAL_RTL)
 	@mkdir -p $(BUILD)/formal/sva

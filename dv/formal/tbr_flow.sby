@@ -7,7 +7,7 @@ cover_small build_small cover
 bmc: mode bmc
 cover: mode cover
 small: depth 16
-large: depth 14
+large: depth 12
 cover: depth 30
 
 [engines]

@@ -333,6 +333,10 @@ module tbr_fv_tb;
   logic              pool_free;
   logic              pool_refund;
   logic [SLOT_W-1:0] pool_refund_slot;
+  logic              pool_erased;
+  logic              pool_last;
+  logic [LAYER_W-1:0] pool_layers;
+  logic [  CAP_W-1:0] pool_cap;
   int                pool_held = 0;
   int                pool_reuse = 0;
 
@@ -342,6 +346,10 @@ module tbr_fv_tb;
     pool_free = (pool_held != 0) && ($urandom_range(4) == 0);
     pool_refund = pool_free;
     pool_refund_slot = SLOT_W'(u_pool.free_seq_r);
+    pool_erased = ($urandom_range(3) == 0);
+    pool_last = ($urandom_range(15) == 0);
+    pool_layers = LAYER_W'($urandom_range(1, MAX_LAYERS));
+    pool_cap = CAP_W'($urandom_range(1, MAX_CAP));
   end
 
   always @(posedge clk) begin
@@ -361,10 +369,10 @@ module tbr_fv_tb;
       .i_rst_n       (rst_n),
       .i_flush       (pool_flush),
       .i_fire        (pool_fire),
-      .i_erased      (1'($urandom_range(3) == 0)),
-      .i_last        (1'($urandom_range(15) == 0)),
-      .i_layers      (LAYER_W'($urandom_range(1, MAX_LAYERS))),
-      .i_cap_desc    (CAP_W'($urandom_range(1, MAX_CAP))),
+      .i_erased      (pool_erased),
+      .i_last        (pool_last),
+      .i_layers      (pool_layers),
+      .i_cap_desc    (pool_cap),
       .i_refund_valid(pool_refund),
       .i_refund_slot (pool_refund_slot),
       .i_refund_used ('0),
@@ -502,6 +510,7 @@ module tbr_fv_tb;
   logic                                list_leaves;
   logic                                list_drop;
   logic [    METRIC_W-1:0]             list_parent_exact;
+  logic [      LIST_W-1:0]             list_length;
   logic [      LIST_E-1:0][CAND_W-1:0] list_child;
   int                                  list_evictions = 0;
 
@@ -516,6 +525,7 @@ module tbr_fv_tb;
     list_leaves = ($urandom_range(3) == 0);
     list_drop = ($urandom_range(99) == 0);
     list_parent_exact = METRIC_W'($urandom_range(40));
+    list_length = LIST_W'($urandom_range(1, LEAF_MAX));
     approx = 5'($urandom_range(12));
     iter = 2'($urandom);
     for (int idx = 0; idx < LIST_E; idx++) begin
@@ -544,7 +554,7 @@ module tbr_fv_tb;
       .i_rst_n          (rst_n),
       .i_s1_sel         (list_sel),
       .i_s1_clear       (list_clear),
-      .i_s3_list        (LIST_W'($urandom_range(1, LEAF_MAX))),
+      .i_s3_list        (list_length),
       .i_s3_fin         (list_fin),
       .i_s4_write       (list_write),
       .i_s4_leaves      (list_leaves),

@@ -2,8 +2,22 @@ VERILATOR ?= verilator
 BUILD ?= build
 SBY ?= sby
 
-# One line per proof: a name, its .sby file and the task, if any
+# One line per proof: a name, its .sby file and the task, if any. The longest
+# proofs come first, so the parallel runs finish close together.
 FORMAL_PROOFS := \
+	srch_small:tbr_srch:small \
+	list_leaf_large:tbr_list:leaf_large \
+	list_a_large:tbr_list:a_large \
+	list_b_large:tbr_list:b_large \
+	list_sorted_large:tbr_list:sorted_large \
+	flow_small:tbr_flow:small \
+	srch_cover:tbr_srch:cover_small \
+	srch_large:tbr_srch:large \
+	list_leaf_small:tbr_list:leaf_small \
+	list_a_small:tbr_list:a_small \
+	list_b_small:tbr_list:b_small \
+	list_sorted_small:tbr_list:sorted_small \
+	flow_cover:tbr_flow:cover_small \
 	fifo_depth4:tbr_fifo:depth4 \
 	fifo_depth3:tbr_fifo:depth3 \
 	cmd_small:tbr_cmd:small \
@@ -17,16 +31,8 @@ FORMAL_PROOFS := \
 	disp_large:tbr_disp:large \
 	egr_small:tbr_egr:small \
 	egr_large:tbr_egr:large \
-	list_sorted_small:tbr_list:sorted_small \
-	list_a_small:tbr_list:a_small \
-	list_b_small:tbr_list:b_small \
-	list_leaf_small:tbr_list:leaf_small \
-	srch_small:tbr_srch:small \
-	srch_cover:tbr_srch:cover_small \
 	expand_small:tbr_expand:small \
-	expand_large:tbr_expand:large \
-	flow_small:tbr_flow:small \
-	flow_cover:tbr_flow:cover_small
+	expand_large:tbr_expand:large
 
 FORMAL_SV := $(wildcard dv/formal/*.sv)
 FORMAL_RTL := rtl/tbr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv rtl/tbr_cmd.sv \

@@ -12,7 +12,9 @@ module tbr_fv_srch
     input logic    [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
     input logic                                    i_load_valid,
     input search_t                                 i_search,
-    input logic                                    i_result_ready
+    input logic                                    i_result_ready,
+    input logic    [  LIST_E-1:0][ METRIC_W-1:0]   i_free_inc,    // read by the stand-in expansion
+    input logic    [  LIST_E-1:0][ METRIC_W-1:0]   i_free_exact
 );
 
   logic    load_ready;

@@ -22,10 +22,15 @@ module tbr_srch_expand
 
   localparam logic [METRIC_W-1:0] METRIC_MAX = '1;
 
-  // Increments are chosen by the solver in every cycle. Only their order is kept, which is
-  // what the real slicer and squarer give (a_e_sorted in tbr_list checks it in simulation).
-  (* anyseq *) logic [LIST_E-1:0][METRIC_W-1:0] free_inc;
-  (* anyseq *) logic [LIST_E-1:0][METRIC_W-1:0] free_exact;
+  // Increments are chosen by the solver in every cycle, through free inputs of the harness.
+  // An undriven wire would not do, because Yosys gives each reader of it a value of its own.
+  // Only the order of the increments is kept, which is what the real slicer and squarer give
+  // (a_e_sorted in tbr_list checks it in simulation).
+  logic [LIST_E-1:0][METRIC_W-1:0] free_inc;
+  logic [LIST_E-1:0][METRIC_W-1:0] free_exact;
+
+  assign free_inc   = tbr_fv_srch.i_free_inc;
+  assign free_exact = tbr_fv_srch.i_free_exact;
 
   // STAGES 1 TO 3
   cand_t node1;

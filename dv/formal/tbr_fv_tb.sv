@@ -614,7 +614,9 @@ module tbr_fv_tb;
       .i_epoch       (srch_epoch),
       .i_load_valid  (srch_valid),
       .i_search      (srch_job),
-      .i_result_ready(srch_ready)
+      .i_result_ready(srch_ready),
+      .i_free_inc    ('0),
+      .i_free_exact  ('0)
   );
 
   // EXPANSION

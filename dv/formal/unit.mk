@@ -11,6 +11,7 @@ FORMAL_PROOFS := \
 	list_b_large:tbr_list:b_large \
 	list_sorted_large:tbr_list:sorted_large \
 	flow_small:tbr_flow:small \
+	flow_large:tbr_flow:large \
 	srch_cover:tbr_srch:cover_small \
 	srch_large:tbr_srch:large \
 	list_leaf_small:tbr_list:leaf_small \
@@ -56,7 +57,7 @@ FORMAL_SVA_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing
 	--build-jobs 2 -j 2 +define+TBR_BUILD_SMALL --top-module tbr_fv_tb -CFLAGS -O0
 
 FORMAL_JOBS ?= 2
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
 formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 

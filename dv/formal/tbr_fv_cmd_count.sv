@@ -5,24 +5,24 @@ module tbr_fv_cmd_count
     localparam int CNT_W = 32,
     localparam int COUNTERS = 5 * NUM_CARRIERS + 1
 ) (
-    input logic                                     i_clk,
-    input logic                                     i_rst_n,
-    input logic                                     i_psel,
-    input logic                                     i_penable,
-    input logic                                     i_pwrite,
-    input logic    [  APB_ADDR_W-1:0]               i_paddr,
-    input logic                                     o_pready,
-    input logic    [NUM_CARRIERS-1:0]               push_done,
-    input logic    [NUM_CARRIERS-1:0]               push_queue,
-    input logic    [NUM_CARRIERS-1:0]               i_framing_inc,
-    input logic                                     i_block_framing_inc,
-    input events_t [NUM_CARRIERS-1:0]               i_events,
-    input logic    [NUM_CARRIERS-1:0][   CNT_W-1:0] cnt_reject_r,
-    input logic    [NUM_CARRIERS-1:0][   CNT_W-1:0] cnt_framing_r,
-    input logic    [NUM_CARRIERS-1:0][   CNT_W-1:0] cnt_sat_r,
-    input logic    [NUM_CARRIERS-1:0][   CNT_W-1:0] cnt_rank_r,
-    input logic    [NUM_CARRIERS-1:0][   CNT_W-1:0] cnt_cap_r,
-    input logic    [       CNT_W-1:0]               cnt_block_r
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic                                  i_psel,
+    input logic                                  i_penable,
+    input logic                                  i_pwrite,
+    input logic    [  APB_ADDR_W-1:0]            i_paddr,
+    input logic                                  o_pready,
+    input logic    [NUM_CARRIERS-1:0]            push_done,
+    input logic    [NUM_CARRIERS-1:0]            push_queue,
+    input logic    [NUM_CARRIERS-1:0]            i_framing_inc,
+    input logic                                  i_block_framing_inc,
+    input events_t [NUM_CARRIERS-1:0]            i_events,
+    input logic    [NUM_CARRIERS-1:0][CNT_W-1:0] cnt_reject_r,
+    input logic    [NUM_CARRIERS-1:0][CNT_W-1:0] cnt_framing_r,
+    input logic    [NUM_CARRIERS-1:0][CNT_W-1:0] cnt_sat_r,
+    input logic    [NUM_CARRIERS-1:0][CNT_W-1:0] cnt_rank_r,
+    input logic    [NUM_CARRIERS-1:0][CNT_W-1:0] cnt_cap_r,
+    input logic    [       CNT_W-1:0]            cnt_block_r
 );
 
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
@@ -43,16 +43,16 @@ module tbr_fv_cmd_count
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      value[5*c]         = cnt_reject_r[c];
-      value[5*c+1]       = cnt_framing_r[c];
-      value[5*c+2]       = cnt_sat_r[c];
-      value[5*c+3]       = cnt_rank_r[c];
-      value[5*c+4]       = cnt_cap_r[c];
-      event_inc[5*c]     = EVENT_W'(push_done[c] && !push_queue[c]);
-      event_inc[5*c+1]   = EVENT_W'(i_framing_inc[c]);
-      event_inc[5*c+2]   = i_events[c].sat;
-      event_inc[5*c+3]   = i_events[c].rank;
-      event_inc[5*c+4]   = i_events[c].cap;
+      value[5*c]       = cnt_reject_r[c];
+      value[5*c+1]     = cnt_framing_r[c];
+      value[5*c+2]     = cnt_sat_r[c];
+      value[5*c+3]     = cnt_rank_r[c];
+      value[5*c+4]     = cnt_cap_r[c];
+      event_inc[5*c]   = EVENT_W'(push_done[c] && !push_queue[c]);
+      event_inc[5*c+1] = EVENT_W'(i_framing_inc[c]);
+      event_inc[5*c+2] = i_events[c].sat;
+      event_inc[5*c+3] = i_events[c].rank;
+      event_inc[5*c+4] = i_events[c].cap;
     end
     value[COUNTERS-1]     = cnt_block_r;
     event_inc[COUNTERS-1] = EVENT_W'(i_block_framing_inc);
@@ -94,14 +94,15 @@ module tbr_fv_cmd_count
       !i_rst_n || !valid_r || !saturated_r || !clear_r[k] || value[k] == CNT_W'(event_r[k]));
 `else
     a_cnt_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r |-> value[k] == expected);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> value[k] == expected);
     a_cnt_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       value[k] == CNT_MAX && !clear[k] |=> value[k] == CNT_MAX);
     a_cnt_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      value[k] == CNT_MAX && clear[k] |=> value[k] == CNT_W'($past(event_inc[k])));
+      value[k] == CNT_MAX && clear[k] |=> value[k] == CNT_W'($past(
+        event_inc[k]
+    )));
 `endif
   end
 

@@ -13,7 +13,7 @@ module tbr_fv_expand
     input logic        [    ITER_W-1:0]                 i_iter
 );
 
-  cand_t [LIST_E-1:0] child;
+  cand_t [  LIST_E-1:0] child;
   logic  [METRIC_W-1:0] first_inc;
   logic                 leaves;
   cand_t                node;

@@ -2,21 +2,21 @@
 module tbr_fv_flow
   import tbr_pkg::*;
 #(
-    parameter  int CHANNEL = 3,  // REs in flight between dispatch and egress
+    parameter int CHANNEL = 3,  // REs in flight between dispatch and egress
     localparam int CH_IDX_W = $clog2(CHANNEL),
     localparam int SEQ_W = 8
 ) (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input logic                                 i_lat_valid,
-    input lat_rec_t                             i_lat,
-    input logic     [NUM_CARRIERS-1:0]          i_abort,
-    input logic     [ NUM_ENGINES-1:0]          i_engine_free,  // engines that would take a job
-    input logic                                 i_bypass_free,
-    input logic                                 i_done,         // the channel completes an RE
-    input logic     [    CH_IDX_W-1:0]          i_done_pick,    // and which one
-    input logic     [      USED_W-1:0]          i_done_used,
-    input logic                                 i_m_tready
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_lat_valid,
+    input lat_rec_t                    i_lat,
+    input logic     [NUM_CARRIERS-1:0] i_abort,
+    input logic     [ NUM_ENGINES-1:0] i_engine_free,  // engines that would take a job
+    input logic                        i_bypass_free,
+    input logic                        i_done,         // the channel completes an RE
+    input logic     [    CH_IDX_W-1:0] i_done_pick,    // and which one
+    input logic     [      USED_W-1:0] i_done_used,
+    input logic                        i_m_tready
 );
 
   // EPOCHS
@@ -34,16 +34,16 @@ module tbr_fv_flow
   end
 
   // DISPATCH
-  logic                             lat_ready;
-  search_t                          search;
-  logic    [      NUM_ENGINES-1:0] load_valid;
-  logic    [      NUM_ENGINES-1:0] load_ready;
-  logic                             bypass_valid;
-  logic                             bypass_ready;
-  re_tag_t                          bypass;
-  logic                             refund_valid;
-  refund_t                          refund;
-  logic    [     NUM_CARRIERS-1:0] slot_free;
+  logic                       lat_ready;
+  search_t                    search;
+  logic    [ NUM_ENGINES-1:0] load_valid;
+  logic    [ NUM_ENGINES-1:0] load_ready;
+  logic                       bypass_valid;
+  logic                       bypass_ready;
+  re_tag_t                    bypass;
+  logic                       refund_valid;
+  refund_t                    refund;
+  logic    [NUM_CARRIERS-1:0] slot_free;
 
   tbr_disp u_disp (
       .i_clk         (i_clk),
@@ -68,18 +68,18 @@ module tbr_fv_flow
   // cycle: its LLR record goes to tbr_egr and its refund to tbr_disp in the same cycle. An
   // engine reports at most cap + levels expansions and the bypass none, so the refund is
   // clamped to that.
-  logic    [CHANNEL-1:0] held_r;
-  re_tag_t [CHANNEL-1:0] tag_r;
-  logic    [CHANNEL-1:0][USED_W-1:0] limit_r;
-  logic    [USED_W-1:0] used;
-  logic    [CHANNEL-1:0] free_slot;
-  logic    [CH_IDX_W:0]  free_count;
-  logic                  room;
-  logic                  load_in;
-  logic                  bypass_in;
-  logic                  done;
-  logic                  llr_ready;
-  llr_rec_t              llr;
+  logic     [CHANNEL-1:0]             held_r;
+  re_tag_t  [CHANNEL-1:0]             tag_r;
+  logic     [CHANNEL-1:0][USED_W-1:0] limit_r;
+  logic     [ USED_W-1:0]             used;
+  logic     [CHANNEL-1:0]             free_slot;
+  logic     [ CH_IDX_W:0]             free_count;
+  logic                               room;
+  logic                               load_in;
+  logic                               bypass_in;
+  logic                               done;
+  logic                               llr_ready;
+  llr_rec_t                           llr;
 
   always_comb begin
     free_count = '0;
@@ -108,14 +108,14 @@ module tbr_fv_flow
       placed_bypass = !bypass_in;
       for (int k = 0; k < CHANNEL; k++) begin
         if (!held_r[k] && !placed_load) begin
-          held_r[k]   <= 1'b1;
-          tag_r[k]    <= search.tag;
-          limit_r[k]  <= USED_W'(search.cap) + USED_W'({search.tag.layers, 1'b0});
+          held_r[k]  <= 1'b1;
+          tag_r[k]   <= search.tag;
+          limit_r[k] <= USED_W'(search.cap) + USED_W'({search.tag.layers, 1'b0});
           placed_load = 1'b1;
         end else if (!held_r[k] && !placed_bypass) begin
-          held_r[k]     <= 1'b1;
-          tag_r[k]      <= bypass;
-          limit_r[k]    <= '0;
+          held_r[k]  <= 1'b1;
+          tag_r[k]   <= bypass;
+          limit_r[k] <= '0;
           placed_bypass = 1'b1;
         end
       end
@@ -173,15 +173,15 @@ module tbr_fv_flow
   logic [NUM_CARRIERS-1:0] slot_ok;
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
-    logic            sent;
-    logic            taken;
-    logic [SC_W-1:0] taken_sc;
+    logic             sent;
+    logic             taken;
+    logic [ SC_W-1:0] taken_sc;
     logic [SEQ_W-1:0] pick_r;  // never written, so the solver picks the RE to follow
     logic [SEQ_W-1:0] sent_r;
     logic [SEQ_W-1:0] taken_r;
-    logic            armed_r;
-    logic [SC_W-1:0] pick_sc_r;
-    logic            twice;
+    logic             armed_r;
+    logic [ SC_W-1:0] pick_sc_r;
+    logic             twice;
 
     always_ff @(posedge i_clk) begin
       pick_r <= pick_r;
@@ -223,7 +223,7 @@ module tbr_fv_flow
 
     assign order_ok[c] = !taken || taken_r != pick_r || (armed_r && taken_sc == pick_sc_r);
     assign count_ok[c] = !taken || sent_r != taken_r;
-    assign slot_ok[c] = !twice;
+    assign slot_ok[c]  = !twice;
   end
 
   // ASSERTIONS

@@ -2,17 +2,17 @@
 module tbr_fv_list
   import tbr_pkg::*, tbr_srch_pkg::*;
 (
-    input logic                             i_clk,
-    input logic                             i_rst_n,
-    input logic [             1:0]          i_s1_sel,
-    input logic                             i_s1_clear,
-    input logic [      LIST_W-1:0]          i_s3_list,
-    input logic                             i_s3_fin,
-    input logic                             i_s4_write,
-    input logic                             i_s4_leaves,
-    input logic [    METRIC_W-1:0]          i_s4_parent_exact,
-    input logic [      LIST_E-1:0][CAND_W-1:0] i_s4_child,
-    input logic                             i_s4_drop
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic [         1:0]             i_s1_sel,
+    input logic                            i_s1_clear,
+    input logic [  LIST_W-1:0]             i_s3_list,
+    input logic                            i_s3_fin,
+    input logic                            i_s4_write,
+    input logic                            i_s4_leaves,
+    input logic [METRIC_W-1:0]             i_s4_parent_exact,
+    input logic [  LIST_E-1:0][CAND_W-1:0] i_s4_child,
+    input logic                            i_s4_drop
 );
 
   logic [         1:0][CAND_W-1:0] head_a;
@@ -20,7 +20,7 @@ module tbr_fv_list
   logic [         1:0][CAND_W-1:0] head_e;
   logic [LEAF_MAX-1:0][NODE_W-1:0] leaves;
   logic                            full;
-  logic [  METRIC_W-1:0]           worst;
+  logic [METRIC_W-1:0]             worst;
   logic                            no_leaf;
 
   tbr_list u_list (

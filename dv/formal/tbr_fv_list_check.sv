@@ -8,20 +8,20 @@ module tbr_fv_list_check
     localparam int SORT_W = METRIC_W + TIE_W,
     localparam int POS_W = $clog2(2 * LEAF_IN)
 ) (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic  [                      1:0] i_s1_sel,
-    input logic                              i_s1_clear,
-    input logic                              i_s3_fin,
-    input logic                              i_s4_drop,
-    input logic                              i_s4_write,
-    input logic  [LIST_E-1:0][   CAND_W-1:0] i_s4_child,
-    input cand_t [LIST_AB-1:0]               s1_a_r,
-    input cand_t [LIST_AB-1:0]               s1_b_r,
-    input cand_t [ LIST_E-1:0]               s1_e_r,
-    input logic  [ METRIC_W-1:0]             s1_e_exact_r,
-    input logic                              s1_e_leaves_r,
-    input node_t [LEAF_MAX-1:0]              s1_leaf_r
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic  [         1:0]             i_s1_sel,
+    input logic                             i_s1_clear,
+    input logic                             i_s3_fin,
+    input logic                             i_s4_drop,
+    input logic                             i_s4_write,
+    input logic  [  LIST_E-1:0][CAND_W-1:0] i_s4_child,
+    input cand_t [ LIST_AB-1:0]             s1_a_r,
+    input cand_t [ LIST_AB-1:0]             s1_b_r,
+    input cand_t [  LIST_E-1:0]             s1_e_r,
+    input logic  [METRIC_W-1:0]             s1_e_exact_r,
+    input logic                             s1_e_leaves_r,
+    input node_t [LEAF_MAX-1:0]             s1_leaf_r
 );
 
   localparam logic [1:0] SEL_A = 2'd1;
@@ -41,8 +41,7 @@ module tbr_fv_list_check
     logic ok;
     ok = 1'b1;
     for (int k = 0; k + 1 < LIST_AB; k++) begin
-      if (!list[k+1].absent &&
-          (list[k].absent || cand_key(list[k]) > cand_key(list[k+1]))) begin
+      if (!list[k+1].absent && (list[k].absent || cand_key(list[k]) > cand_key(list[k+1]))) begin
         ok = 1'b0;
       end
     end
@@ -53,8 +52,7 @@ module tbr_fv_list_check
     logic ok;
     ok = 1'b1;
     for (int k = 0; k + 1 < LEAF_MAX; k++) begin
-      if (!list[k+1].absent &&
-          (list[k].absent || node_key(list[k]) > node_key(list[k+1]))) begin
+      if (!list[k+1].absent && (list[k].absent || node_key(list[k]) > node_key(list[k+1]))) begin
         ok = 1'b0;
       end
     end
@@ -65,8 +63,7 @@ module tbr_fv_list_check
     logic ok;
     ok = 1'b1;
     for (int k = 0; k + 1 < LIST_E; k++) begin
-      if (!list[k+1].absent &&
-          (list[k].absent || cand_key(list[k]) > cand_key(list[k+1]))) begin
+      if (!list[k+1].absent && (list[k].absent || cand_key(list[k]) > cand_key(list[k+1]))) begin
         ok = 1'b0;
       end
     end
@@ -97,8 +94,8 @@ module tbr_fv_list_check
                                      logic [POS_W-1:0] pos);
     cand_t [A_IN-1:0] out_pad;
     cand_t            watch;
-    logic [3:0]       count_in;
-    logic [3:0]       count_out;
+    logic  [     3:0] count_in;
+    logic  [     3:0] count_out;
     int               at;
     out_pad = '0;
     for (int k = 0; k < A_IN; k++) begin
@@ -110,15 +107,19 @@ module tbr_fv_list_check
     count_in = cand_count(in_list, watch);
     count_out = cand_count(out_pad, watch);
     return count_out <= count_in && (count_out == count_in ||
-        (!out_list[LIST_AB-1].absent && cand_key(watch) >= cand_key(out_list[LIST_AB-1])));
+        (!out_list[LIST_AB-1].absent && cand_key(
+        watch
+    ) >= cand_key(
+        out_list[LIST_AB-1]
+    )));
   endfunction
 
-  function automatic logic node_kept(node_t [LEAF_IN-1:0] in_list,
-                                     node_t [LEAF_MAX-1:0] out_list, logic [POS_W-1:0] pos);
+  function automatic logic node_kept(node_t [LEAF_IN-1:0] in_list, node_t [LEAF_MAX-1:0] out_list,
+                                     logic [POS_W-1:0] pos);
     node_t [LEAF_IN-1:0] out_pad;
     node_t               watch;
-    logic  [4:0]         count_in;
-    logic  [4:0]         count_out;
+    logic  [        4:0] count_in;
+    logic  [        4:0] count_out;
     int                  at;
     out_pad = '0;
     for (int k = 0; k < LEAF_IN; k++) begin
@@ -130,7 +131,11 @@ module tbr_fv_list_check
     count_in = node_count(in_list, watch);
     count_out = node_count(out_pad, watch);
     return count_out <= count_in && (count_out == count_in ||
-        (!out_list[LEAF_MAX-1].absent && node_key(watch) >= node_key(out_list[LEAF_MAX-1])));
+        (!out_list[LEAF_MAX-1].absent && node_key(
+        watch
+    ) >= node_key(
+        out_list[LEAF_MAX-1]
+    )));
   endfunction
 
   // MERGE INPUTS
@@ -197,10 +202,10 @@ module tbr_fv_list_check
     clean_r[0]      <= i_rst_n;
     leaf_clean_r[0] <= i_rst_n;
     for (int stage = 1; stage < LOOP; stage++) begin
-      a_src_r[stage]      <= a_src_r[stage-1];
-      b_src_r[stage]      <= b_src_r[stage-1];
-      leaf_src_r[stage]   <= leaf_src_r[stage-1];
-      clean_r[stage]      <= clean_r[stage-1] && i_rst_n;
+      a_src_r[stage] <= a_src_r[stage-1];
+      b_src_r[stage] <= b_src_r[stage-1];
+      leaf_src_r[stage] <= leaf_src_r[stage-1];
+      clean_r[stage] <= clean_r[stage-1] && i_rst_n;
       leaf_clean_r[stage] <= leaf_clean_r[stage-1] && i_rst_n &&
           !(stage == 2 && i_s3_fin) && !(stage == 3 && i_s4_drop);
     end
@@ -224,8 +229,15 @@ module tbr_fv_list_check
   assign a_ok = !clean_r[LOOP-1] || cand_kept(a_src_r[LOOP-1], s1_a_r, pos_r);
   assign b_ok = !clean_r[LOOP-1] || cand_kept(b_src_r[LOOP-1], s1_b_r, pos_r);
   assign leaf_ok = !leaf_clean_r[LOOP-1] || node_kept(leaf_src_r[LOOP-1], s1_leaf_r, pos_r);
-  assign sorted_ok = list_ordered(s1_a_r) && list_ordered(s1_b_r) && leaf_ordered(s1_leaf_r) &&
-      children_ordered(s1_e_r);
+  assign sorted_ok = list_ordered(
+      s1_a_r
+  ) && list_ordered(
+      s1_b_r
+  ) && leaf_ordered(
+      s1_leaf_r
+  ) && children_ordered(
+      s1_e_r
+  );
 
   // ASSERTIONS
 `ifdef FORMAL
@@ -242,8 +254,9 @@ module tbr_fv_list_check
   assert property (@(posedge i_clk) !i_rst_n || leaf_ok);
 `else
   m_children_sorted :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_s4_write |-> children_ordered(i_s4_child));
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_s4_write |-> children_ordered(
+      i_s4_child
+  ));
 
   a_list_sorted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sorted_ok);

@@ -2,19 +2,19 @@
 module tbr_fv_srch
   import tbr_pkg::*, tbr_srch_pkg::*;
 #(
-    parameter  int CAP_LIMIT = 6,  // largest cap the solver may load
+    parameter int CAP_LIMIT = 6,  // largest cap the solver may load
     localparam int PASSES = CAP_LIMIT + 2 * MAX_LAYERS + 2,  // passes of one job, with its retire
     localparam int PROGRESS_BOUND = 8 * PASSES + 8,  // cycles from load to result, queued job first
     localparam int WAIT_W = $clog2(PROGRESS_BOUND + 1)
 ) (
-    input logic                                    i_clk,
-    input logic                                    i_rst_n,
-    input logic    [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
-    input logic                                    i_load_valid,
-    input search_t                                 i_search,
-    input logic                                    i_result_ready,
-    input logic    [  LIST_E-1:0][ METRIC_W-1:0]   i_free_inc,    // read by the stand-in expansion
-    input logic    [  LIST_E-1:0][ METRIC_W-1:0]   i_free_exact
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
+    input logic i_load_valid,
+    input search_t i_search,
+    input logic i_result_ready,
+    input logic [LIST_E-1:0][METRIC_W-1:0] i_free_inc,  // read by the stand-in expansion
+    input logic [LIST_E-1:0][METRIC_W-1:0] i_free_exact
 );
 
   logic    load_ready;
@@ -36,16 +36,16 @@ module tbr_fv_srch
   // LEGAL JOBS
   // Every load carries its own load number in the subcarrier field, so each job has a unique
   // tag while fewer than 4,096 are loaded.
-  logic            load;
-  logic            pop;
-  logic [SC_W-1:0] loads_r;
-  logic            legal;
-  logic            held_r;
-  logic            wrapped_r;  // load numbers have wrapped, and tags repeat
-  search_t         search_r;
+  logic               load;
+  logic               pop;
+  logic    [SC_W-1:0] loads_r;
+  logic               legal;
+  logic               held_r;
+  logic               wrapped_r;  // load numbers have wrapped, and tags repeat
+  search_t            search_r;
 
   assign load = i_load_valid && load_ready;
-  assign pop  = result_valid && i_result_ready;
+  assign pop = result_valid && i_result_ready;
   assign legal = i_search.tag.layers != '0 && int'(i_search.tag.layers) <= MAX_LAYERS &&
       i_search.tag.qam >= QAM_W'(2) && int'(i_search.tag.qam) <= MAX_QAM_BITS &&
       !i_search.tag.qam[0] && i_search.tag.list != '0 && int'(i_search.tag.list) <= LEAF_MAX &&
@@ -67,10 +67,10 @@ module tbr_fv_srch
 
   // TRACKED JOB
   // The pick is never written, so the solver chooses which load to follow.
-  logic [SC_W-1:0] pick_r;
-  logic            loaded_r;  // the pick was loaded
-  logic            popped_r;  // and its result has left
-  logic                tracked_stale;
+  logic [     SC_W-1:0] pick_r;
+  logic                 loaded_r;  // the pick was loaded
+  logic                 popped_r;  // and its result has left
+  logic                 tracked_stale;
   logic [CAR_IDX_W-1:0] track_car_r;
   logic [  EPOCH_W-1:0] track_epoch_r;
   logic                 ready_all_r;  // result ready high since the pick was loaded
@@ -180,9 +180,9 @@ module tbr_fv_srch
   logic progress_r;
 
   always_ff @(posedge i_clk) begin
-    legal_r    <= !i_rst_n || !i_load_valid || legal;
-    once_r     <= !i_rst_n || wrapped_r || !pop || result.tag.sc < loads_r;
-    result_r   <= !i_rst_n || wrapped_r || !pop || result.tag.sc != pick_r || (loaded_r && !popped_r);
+    legal_r <= !i_rst_n || !i_load_valid || legal;
+    once_r <= !i_rst_n || wrapped_r || !pop || result.tag.sc < loads_r;
+    result_r <= !i_rst_n || wrapped_r || !pop || result.tag.sc != pick_r || (loaded_r && !popped_r);
     progress_r <= !i_rst_n || !loaded_r || popped_r || tracked_stale || !ready_all_r ||
         wait_r != WAIT_W'(PROGRESS_BOUND);
   end

@@ -328,17 +328,17 @@ module tbr_fv_tb;
   // REORDER SLOTS
   // Every RE is refunded as its slot is freed, the oldest first, as tbr_llr
   // and tbr_egr do.
-  logic              pool_flush;
-  logic              pool_fire;
-  logic              pool_free;
-  logic              pool_refund;
-  logic [SLOT_W-1:0] pool_refund_slot;
-  logic              pool_erased;
-  logic              pool_last;
+  logic               pool_flush;
+  logic               pool_fire;
+  logic               pool_free;
+  logic               pool_refund;
+  logic [ SLOT_W-1:0] pool_refund_slot;
+  logic               pool_erased;
+  logic               pool_last;
   logic [LAYER_W-1:0] pool_layers;
   logic [  CAP_W-1:0] pool_cap;
-  int                pool_held = 0;
-  int                pool_reuse = 0;
+  int                 pool_held = 0;
+  int                 pool_reuse = 0;
 
   always @(negedge clk) begin
     pool_flush = ($urandom_range(999) == 0);
@@ -503,16 +503,16 @@ module tbr_fv_tb;
 
   // LIST MERGES
   // Keys come from a small range, so ties, equal records and evictions are common.
-  logic [             1:0]             list_sel;
-  logic                                list_clear;
-  logic                                list_fin;
-  logic                                list_write;
-  logic                                list_leaves;
-  logic                                list_drop;
-  logic [    METRIC_W-1:0]             list_parent_exact;
-  logic [      LIST_W-1:0]             list_length;
-  logic [      LIST_E-1:0][CAND_W-1:0] list_child;
-  int                                  list_evictions = 0;
+  logic [         1:0]             list_sel;
+  logic                            list_clear;
+  logic                            list_fin;
+  logic                            list_write;
+  logic                            list_leaves;
+  logic                            list_drop;
+  logic [METRIC_W-1:0]             list_parent_exact;
+  logic [  LIST_W-1:0]             list_length;
+  logic [  LIST_E-1:0][CAND_W-1:0] list_child;
+  int                              list_evictions = 0;
 
   always @(negedge clk) begin
     cand_t       rec;
@@ -589,7 +589,7 @@ module tbr_fv_tb;
       for (int k = 0; k < MAX_LAYERS; k++) begin
         srch_job.y_hat[k].re = LAT_W'($urandom_range(0, 1200)) - LAT_W'(600);
         srch_job.y_hat[k].im = LAT_W'($urandom_range(0, 1200)) - LAT_W'(600);
-        srch_job.r_diag[k] = LAT_W'($urandom_range(32, 200));
+        srch_job.r_diag[k]   = LAT_W'($urandom_range(32, 200));
         for (int j = 0; j < MAX_LAYERS; j++) begin
           srch_job.r_off[k][j].re = LAT_W'($urandom_range(0, 100)) - LAT_W'(50);
           srch_job.r_off[k][j].im = LAT_W'($urandom_range(0, 100)) - LAT_W'(50);
@@ -621,13 +621,13 @@ module tbr_fv_tb;
 
   // EXPANSION
   // Any node and lattice, so increments saturate as well.
-  cand_t                                           expand_node;
-  logic        [   LAYER_W-1:0]                    expand_layers;
-  logic        [     QAM_W-1:0]                    expand_qam;
-  cplx_lat_t   [MAX_LAYERS-1:0]                    expand_y_hat;
-  logic signed [MAX_LAYERS-1:0][        LAT_W-1:0] expand_r_diag;
-  cplx_lat_t   [MAX_LAYERS-1:0][   MAX_LAYERS-1:0] expand_r_off;
-  logic        [    ITER_W-1:0]                    expand_iter;
+  cand_t                                        expand_node;
+  logic        [   LAYER_W-1:0]                 expand_layers;
+  logic        [     QAM_W-1:0]                 expand_qam;
+  cplx_lat_t   [MAX_LAYERS-1:0]                 expand_y_hat;
+  logic signed [MAX_LAYERS-1:0][     LAT_W-1:0] expand_r_diag;
+  cplx_lat_t   [MAX_LAYERS-1:0][MAX_LAYERS-1:0] expand_r_off;
+  logic        [    ITER_W-1:0]                 expand_iter;
 
   always @(negedge clk) begin
     expand_node = cand_t'({8{$urandom}});
@@ -658,11 +658,11 @@ module tbr_fv_tb;
   logic                       flow_valid;
   lat_rec_t                   flow_lat;
   logic                       flow_abort;
-  logic [NUM_ENGINES-1:0]     flow_engine_free;
+  logic     [NUM_ENGINES-1:0] flow_engine_free;
   logic                       flow_bypass_free;
   logic                       flow_done;
-  logic [1:0]                 flow_done_pick;
-  logic [USED_W-1:0]          flow_done_used;
+  logic     [            1:0] flow_done_pick;
+  logic     [     USED_W-1:0] flow_done_used;
   logic                       flow_tready;
   int                         flow_sc = 0;
   int                         flow_left = 1;

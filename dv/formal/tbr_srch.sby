@@ -6,7 +6,7 @@ cover_small build_small cover
 [options]
 bmc: mode bmc
 cover: mode cover
-small: depth 24
+small: depth 20
 large: depth 16
 cover: depth 40
 

@@ -283,8 +283,9 @@ The proofs are partial, and we rely on simulation for the rest:
 
 - The leaf merge of the large build (16 + 4 into 16) is not proved. Its
   induction step was still undecided after 30 minutes with bitwuzla, so it
-  stays out of ``make formal``. A second attempt with abc pdr was stopped at frame 5, without a result, after 17 minutes. The
-  same network is proved at the small build's size.
+  stays out of ``make formal``. A second attempt with abc pdr was stopped
+  at frame 5, without a result, after 17 minutes. The same network is
+  proved at the small build's size.
 - The engine proofs are bounded: 20 cycles in the small build (four loop
   passes of the first job) and 16 in the large build. At 24 cycles the small
   build ran past its 30-minute time-out on the shared machine. A planted

@@ -1,6 +1,6 @@
 // Random-stimulus bench that runs the formal harnesses with their concurrent SVA twins.
 module tbr_fv_tb;
-  import tbr_pkg::*;
+  import tbr_pkg::*, tbr_srch_pkg::*;
 
   localparam int CYCLES = 40000;
 
@@ -85,7 +85,12 @@ module tbr_fv_tb;
   logic       [NUM_CARRIERS-1:0] desc_pop;
   logic       [NUM_CARRIERS-1:0] cmd_ing_done;
   logic       [NUM_CARRIERS-1:0] cmd_egr_done;
+  logic       [NUM_CARRIERS-1:0] cmd_framing;
+  logic                          cmd_block_framing;
+  events_t    [NUM_CARRIERS-1:0] cmd_events;
   int                            cmd_pops = 0;
+  int                            cmd_sat_holds = 0;
+  int                            cmd_sat_clears = 0;
 
   function automatic logic [APB_ADDR_W-1:0] apb_pick_addr();
     int roll;
@@ -95,7 +100,9 @@ module tbr_fv_tb;
     if (roll < 50) return 12'h108;  // descriptor word 2
     if (roll < 85) return 12'h10C;  // push
     if (roll < 88) return 12'h008;  // abort
-    if (roll < 94) return 12'h114;  // queue count
+    if (roll < 92) return 12'h114;  // queue count
+    if (roll < 94) return 12'h128;  // saturated-RE counter
+    if (roll < 95) return 12'h018;  // block framing counter
     return 12'($urandom);
   endfunction
 
@@ -169,6 +176,32 @@ module tbr_fv_tb;
       desc_pop[c] = rst_n && u_cmd.desc_view[c].valid[0] && ($urandom_range(19) == 0);
       cmd_ing_done[c] = ($urandom_range(7) == 0);
       cmd_egr_done[c] = ($urandom_range(7) == 0);
+      cmd_framing[c] = ($urandom_range(3) == 0);
+      cmd_events[c].sat = ($urandom_range(1) == 0) ? EVENT_W'($urandom) : '0;
+      cmd_events[c].rank = ($urandom_range(7) == 0) ? EVENT_W'($urandom) : '0;
+      cmd_events[c].cap = ($urandom_range(3) == 0) ? EVENT_W'($urandom) : '0;
+    end
+    cmd_block_framing = ($urandom_range(3) == 0);
+  end
+
+  // A counter cannot reach 0xFFFF_FFFF in a run, so two are moved close to it now and then.
+  // The checker skips its step check on that cycle, and a saturated counter is left alone.
+  always @(negedge clk) begin
+    if (rst_n && cycle % 2000 == 1000 && u_cmd.u_cmd.cnt_sat_r[0] != '1 &&
+        u_cmd.u_cmd.cnt_block_r != '1) begin
+      force u_cmd.u_cmd.cnt_sat_r[0] = 32'hFFFF_FFC0;
+      force u_cmd.u_cmd.cnt_block_r = 32'hFFFF_FFF8;
+      force u_cmd.u_cmd.u_fv_count.valid_r = 1'b0;
+      release u_cmd.u_cmd.cnt_sat_r[0];
+      release u_cmd.u_cmd.cnt_block_r;
+      release u_cmd.u_cmd.u_fv_count.valid_r;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_cmd.u_cmd.cnt_sat_r[0] == '1) begin
+      if (u_cmd.u_cmd.u_fv_count.clear[2]) cmd_sat_clears <= cmd_sat_clears + 1;
+      else if (cmd_events[0].sat != '0) cmd_sat_holds <= cmd_sat_holds + 1;
     end
   end
 
@@ -188,10 +221,10 @@ module tbr_fv_tb;
       .i_desc_pop         (desc_pop),
       .i_ing_abort_done   (cmd_ing_done),
       .i_egr_abort_done   (cmd_egr_done),
-      .i_framing_inc      ('0),
-      .i_block_framing_inc(1'b0),
+      .i_framing_inc      (cmd_framing),
+      .i_block_framing_inc(cmd_block_framing),
       .i_pivot_flag       ('0),
-      .i_events           ('0)
+      .i_events           (cmd_events)
   );
 
   // INPUT STREAM
@@ -295,13 +328,17 @@ module tbr_fv_tb;
   // REORDER SLOTS
   // Every RE is refunded as its slot is freed, the oldest first, as tbr_llr
   // and tbr_egr do.
-  logic              pool_flush;
-  logic              pool_fire;
-  logic              pool_free;
-  logic              pool_refund;
-  logic [SLOT_W-1:0] pool_refund_slot;
-  int                pool_held = 0;
-  int                pool_reuse = 0;
+  logic               pool_flush;
+  logic               pool_fire;
+  logic               pool_free;
+  logic               pool_refund;
+  logic [ SLOT_W-1:0] pool_refund_slot;
+  logic               pool_erased;
+  logic               pool_last;
+  logic [LAYER_W-1:0] pool_layers;
+  logic [  CAP_W-1:0] pool_cap;
+  int                 pool_held = 0;
+  int                 pool_reuse = 0;
 
   always @(negedge clk) begin
     pool_flush = ($urandom_range(999) == 0);
@@ -309,6 +346,10 @@ module tbr_fv_tb;
     pool_free = (pool_held != 0) && ($urandom_range(4) == 0);
     pool_refund = pool_free;
     pool_refund_slot = SLOT_W'(u_pool.free_seq_r);
+    pool_erased = ($urandom_range(3) == 0);
+    pool_last = ($urandom_range(15) == 0);
+    pool_layers = LAYER_W'($urandom_range(1, MAX_LAYERS));
+    pool_cap = CAP_W'($urandom_range(1, MAX_CAP));
   end
 
   always @(posedge clk) begin
@@ -328,10 +369,10 @@ module tbr_fv_tb;
       .i_rst_n       (rst_n),
       .i_flush       (pool_flush),
       .i_fire        (pool_fire),
-      .i_erased      (1'($urandom_range(3) == 0)),
-      .i_last        (1'($urandom_range(15) == 0)),
-      .i_layers      (LAYER_W'($urandom_range(1, MAX_LAYERS))),
-      .i_cap_desc    (CAP_W'($urandom_range(1, MAX_CAP))),
+      .i_erased      (pool_erased),
+      .i_last        (pool_last),
+      .i_layers      (pool_layers),
+      .i_cap_desc    (pool_cap),
       .i_refund_valid(pool_refund),
       .i_refund_slot (pool_refund_slot),
       .i_refund_used ('0),
@@ -460,6 +501,228 @@ module tbr_fv_tb;
       .i_m_tready (egr_ready)
   );
 
+  // LIST MERGES
+  // Keys come from a small range, so ties, equal records and evictions are common.
+  logic [         1:0]             list_sel;
+  logic                            list_clear;
+  logic                            list_fin;
+  logic                            list_write;
+  logic                            list_leaves;
+  logic                            list_drop;
+  logic [METRIC_W-1:0]             list_parent_exact;
+  logic [  LIST_W-1:0]             list_length;
+  logic [  LIST_E-1:0][CAND_W-1:0] list_child;
+  int                              list_evictions = 0;
+
+  always @(negedge clk) begin
+    cand_t       rec;
+    logic  [4:0] approx;
+    logic  [1:0] iter;
+    list_sel = 2'($urandom);
+    list_clear = ($urandom_range(39) == 0);
+    list_fin = ($urandom_range(29) == 0);
+    list_write = ($urandom_range(4) != 0);
+    list_leaves = ($urandom_range(3) == 0);
+    list_drop = ($urandom_range(99) == 0);
+    list_parent_exact = METRIC_W'($urandom_range(40));
+    list_length = LIST_W'($urandom_range(1, LEAF_MAX));
+    approx = 5'($urandom_range(12));
+    iter = 2'($urandom);
+    for (int idx = 0; idx < LIST_E; idx++) begin
+      rec = '0;
+      approx = approx + 5'($urandom_range(2));
+      rec.absent = ($urandom_range(5) == 0) && idx >= 2;
+      rec.approx = METRIC_W'(approx);
+      rec.tie = TIE_W'({iter, 2'(idx)});
+      rec.exact = METRIC_W'($urandom_range(7));
+      rec.path = PATH_W'($urandom_range(3));
+      rec.depth = DEPTH_W'($urandom_range(1));
+      list_child[idx] = rec;
+    end
+    if (list_child[2][CAND_W-1]) list_child[3][CAND_W-1] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_list.u_list.u_fv_list.clean_r[3] &&
+        !u_list.u_list.s1_a_r[LIST_AB-1].absent && !u_list.u_list.u_fv_list.a_src_r[3][LIST_AB+1].absent) begin
+      list_evictions <= list_evictions + 1;
+    end
+  end
+
+  tbr_fv_list u_list (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_s1_sel         (list_sel),
+      .i_s1_clear       (list_clear),
+      .i_s3_list        (list_length),
+      .i_s3_fin         (list_fin),
+      .i_s4_write       (list_write),
+      .i_s4_leaves      (list_leaves),
+      .i_s4_parent_exact(list_parent_exact),
+      .i_s4_child       (list_child),
+      .i_s4_drop        (list_drop)
+  );
+
+  // ENGINE
+  // Jobs are small lattices with a positive diagonal. Loads are numbered as the
+  // harness requires, and the tracked job is the fifth after each reset.
+  logic                                    srch_valid;
+  search_t                                 srch_job;
+  logic    [NUM_CARRIERS-1:0][EPOCH_W-1:0] srch_epoch;
+  logic                                    srch_ready;
+  int                                      srch_pops = 0;
+  int                                      srch_tracked = 0;
+
+  initial force u_srch.pick_r = SC_W'(5);
+
+  always @(negedge clk) begin
+    srch_ready = ($urandom_range(9) != 0);
+    if (!srch_valid || srch_job.tag.sc != u_srch.loads_r || !rst_n) begin
+      srch_valid = ($urandom_range(2) == 0);
+      srch_job = '0;
+      srch_job.tag.sc = u_srch.loads_r;
+      srch_job.tag.epoch = srch_epoch[0];
+      srch_job.tag.layers = LAYER_W'($urandom_range(1, MAX_LAYERS));
+      srch_job.tag.qam = QAM_W'(2 * $urandom_range(1, MAX_QAM_BITS / 2));
+      srch_job.tag.list = LIST_W'($urandom_range(1, LEAF_MAX));
+      srch_job.cap = CAP_W'($urandom_range(1, 2));
+      for (int k = 0; k < MAX_LAYERS; k++) begin
+        srch_job.y_hat[k].re = LAT_W'($urandom_range(0, 1200)) - LAT_W'(600);
+        srch_job.y_hat[k].im = LAT_W'($urandom_range(0, 1200)) - LAT_W'(600);
+        srch_job.r_diag[k]   = LAT_W'($urandom_range(32, 200));
+        for (int j = 0; j < MAX_LAYERS; j++) begin
+          srch_job.r_off[k][j].re = LAT_W'($urandom_range(0, 100)) - LAT_W'(50);
+          srch_job.r_off[k][j].im = LAT_W'($urandom_range(0, 100)) - LAT_W'(50);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      srch_epoch <= '0;
+    end else begin
+      if ($urandom_range(1999) == 0) srch_epoch[0] <= srch_epoch[0] + 1'b1;
+      if (u_srch.pop) srch_pops <= srch_pops + 1;
+      if (u_srch.pop && u_srch.result.tag.sc == u_srch.pick_r) srch_tracked <= srch_tracked + 1;
+    end
+  end
+
+  tbr_fv_srch u_srch (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_epoch       (srch_epoch),
+      .i_load_valid  (srch_valid),
+      .i_search      (srch_job),
+      .i_result_ready(srch_ready),
+      .i_free_inc    ('0),
+      .i_free_exact  ('0)
+  );
+
+  // EXPANSION
+  // Any node and lattice, so increments saturate as well.
+  cand_t                                        expand_node;
+  logic        [   LAYER_W-1:0]                 expand_layers;
+  logic        [     QAM_W-1:0]                 expand_qam;
+  cplx_lat_t   [MAX_LAYERS-1:0]                 expand_y_hat;
+  logic signed [MAX_LAYERS-1:0][     LAT_W-1:0] expand_r_diag;
+  cplx_lat_t   [MAX_LAYERS-1:0][MAX_LAYERS-1:0] expand_r_off;
+  logic        [    ITER_W-1:0]                 expand_iter;
+
+  always @(negedge clk) begin
+    expand_node = cand_t'({8{$urandom}});
+    expand_node.depth = DEPTH_W'($urandom_range(2 * MAX_LAYERS - 1));
+    if ($urandom_range(1) == 0) expand_node.approx = METRIC_W'($urandom_range(1000));
+    expand_layers = LAYER_W'($urandom_range(1, MAX_LAYERS));
+    expand_qam = QAM_W'(2 * $urandom_range(1, MAX_QAM_BITS / 2));
+    expand_y_hat = {MAX_LAYERS{$urandom}};
+    expand_r_diag = {MAX_LAYERS{LAT_W'($urandom_range(1, 400))}};
+    expand_r_off = {MAX_LAYERS * MAX_LAYERS{$urandom}};
+    expand_iter = ITER_W'($urandom);
+  end
+
+  tbr_fv_expand u_expand (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_node  (expand_node),
+      .i_layers(expand_layers),
+      .i_qam   (expand_qam),
+      .i_y_hat (expand_y_hat),
+      .i_r_diag(expand_r_diag),
+      .i_r_off (expand_r_off),
+      .i_iter  (expand_iter)
+  );
+
+  // DISPATCH TO EGRESS
+  // One symbol of 1 to 8 REs after another, completed in random order.
+  logic                       flow_valid;
+  lat_rec_t                   flow_lat;
+  logic                       flow_abort;
+  logic     [NUM_ENGINES-1:0] flow_engine_free;
+  logic                       flow_bypass_free;
+  logic                       flow_done;
+  logic     [            1:0] flow_done_pick;
+  logic     [     USED_W-1:0] flow_done_used;
+  logic                       flow_tready;
+  int                         flow_sc = 0;
+  int                         flow_left = 1;
+  int                         flow_checked = 0;
+
+  initial force u_flow.g_carrier[0].pick_r = 8'd3;
+
+  always @(negedge clk) begin
+    flow_abort = ($urandom_range(2999) == 0);
+    flow_engine_free = NUM_ENGINES'($urandom);
+    flow_bypass_free = 1'($urandom);
+    flow_done = ($urandom_range(2) == 0);
+    flow_done_pick = 2'($urandom);
+    flow_done_used = USED_W'($urandom_range(0, 8));
+    flow_tready = ($urandom_range(3) != 0);
+    if (!(flow_valid && !u_flow.lat_ready) || !rst_n) begin
+      flow_valid = ($urandom_range(1) == 0);
+      flow_lat = '0;
+      flow_lat.job.epoch = u_flow.epoch_r[0];
+      flow_lat.job.desc.symbol = 4'd1;
+      flow_lat.job.desc.layers = 3'd2;
+      flow_lat.job.desc.qam = 4'd2;
+      flow_lat.job.desc.list = 5'd2;
+      flow_lat.job.desc.cap = 7'($urandom_range(1, 16));
+      flow_lat.pos.sc = SC_W'(flow_sc);
+      flow_lat.pos.last = (flow_left == 1);
+      flow_lat.pos.erased = ($urandom_range(3) == 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flow_abort) begin
+      flow_sc   <= 0;
+      flow_left <= 1;
+    end else begin
+      if (flow_valid && u_flow.lat_ready) begin
+        flow_sc   <= (flow_left == 1) ? 0 : flow_sc + 1;
+        flow_left <= (flow_left == 1) ? $urandom_range(1, 8) : flow_left - 1;
+      end
+      if (u_flow.g_carrier[0].taken && u_flow.g_carrier[0].taken_r == u_flow.g_carrier[0].pick_r)
+      begin
+        flow_checked <= flow_checked + 1;
+      end
+    end
+  end
+
+  tbr_fv_flow u_flow (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_lat_valid  (flow_valid),
+      .i_lat        (flow_lat),
+      .i_abort      (NUM_CARRIERS'(flow_abort)),
+      .i_engine_free(flow_engine_free),
+      .i_bypass_free(flow_bypass_free),
+      .i_done       (flow_done),
+      .i_done_pick  (flow_done_pick),
+      .i_done_used  (flow_done_used),
+      .i_m_tready   (flow_tready)
+  );
+
   // END OF RUN
   // Each harness must have reached the case its property speaks about.
   initial begin
@@ -468,8 +731,13 @@ module tbr_fv_tb;
              cmd_pops, ing_pops);
     $display("late grants %0d, slot reuses %0d, engine loads %0d, output stalls %0d", llr_grants,
              pool_reuse, disp_loads, egr_stalls);
+    $display("saturated counter holds %0d, clears %0d", cmd_sat_holds, cmd_sat_clears);
+    $display("list evictions %0d, engine pops %0d, tracked engine pops %0d", list_evictions,
+             srch_pops, srch_tracked);
+    $display("tracked egress pops %0d", flow_checked);
     if (fifo_pops == 0 || cmd_pops == 0 || ing_pops == 0 || llr_grants == 0 || pool_reuse == 0 ||
-        disp_loads == 0 || egr_stalls == 0) begin
+        disp_loads == 0 || egr_stalls == 0 || cmd_sat_holds == 0 || cmd_sat_clears == 0 ||
+        list_evictions == 0 || srch_pops == 0 || srch_tracked == 0 || flow_checked == 0) begin
       $display("TEST FAILED: a property was never exercised");
       $fatal(1);
     end

@@ -75,7 +75,7 @@ Unit      Cells   Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal 
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
 tbr_cmd   9152    1589   0       243.6     398.9     38.4     -6.4     1983.5       pass
 tbr_ing   31866   5601   0       26.0      291.0     37.8     -6.8     1808.7       pass
-tbr_irc                                                                             not finished, see below
+tbr_irc                                                                             fail, see below
 tbr_qr                                                                              not finished
 tbr_rot                                                                             not finished
 tbr_disp                                                                            not finished
@@ -90,15 +90,14 @@ corner. tbr_ing has the smallest margin, 26 ps on a combinational path from
 ``i_s_tdata`` to ``o_desc_pop``, which sees 20% of the period once the port
 budgets are taken and has no wire load yet.
 
-The first ``make synth-unit UNIT=tbr_irc`` of the shared-lane factor
-stopped after 91 seconds, when Yosys crashed (signal 11) in the first
-OPT_CLEAN of the fine synthesis pass. The current revision differs from that
-one in its bit-length search, now a halving tree, and in its diagonal
-compares. It passes the step where the crash happened in a local run of the
-synthesis step, which we stopped after 5 minutes, still in the fine pass. We
-have not found which construct Yosys failed on. The second run was queued
-behind the whole-design and all-unit runs and had not started when this note
-was written, so tbr_irc has no timing figure yet.
+``make synth-unit UNIT=tbr_irc`` failed in both of its runs, so tbr_irc has
+no timing figure. The first run stopped after 91 seconds, when Yosys crashed
+(signal 11) in the first OPT_CLEAN of the fine synthesis pass. We have not
+found which construct it failed on. The revision of the second run differs in
+its bit-length search, now a halving tree, and its diagonal compares, and it
+passed that point. That run stopped after 14 minutes, when ABC failed with
+status F while mapping ``tbr_irc_apply`` of the H columns, a module the
+rework left unchanged.
 
 The runs of the units marked not finished were stopped before they ended,
 to free the machine for other runs. In the small build the reorder buffer of tbr_egr maps onto three

@@ -9,7 +9,7 @@ module tbr_fv_expand
     input logic        [     QAM_W-1:0]                 i_qam,
     input cplx_lat_t   [MAX_LAYERS-1:0]                 i_y_hat,
     input logic signed [MAX_LAYERS-1:0][     LAT_W-1:0] i_r_diag,
-    input cplx_lat_t   [MAX_LAYERS-1:0][MAX_LAYERS-1:0] i_r_off,
+    input cplx_lat_t   [   UPPER_N-1:0]                 i_r_upper,
     input logic        [    ITER_W-1:0]                 i_iter
 );
 
@@ -25,7 +25,7 @@ module tbr_fv_expand
       .i_s1_qam      (i_qam),
       .i_s1_y_hat    (i_y_hat),
       .i_s1_r_diag   (i_r_diag),
-      .i_s1_r_off    (i_r_off),
+      .i_s1_r_upper  (i_r_upper),
       .i_s4_iter     (i_iter),
       .o_s4_child    (child),
       .o_s4_first_inc(first_inc),

@@ -270,4 +270,8 @@ module tbr_fv_list_check
 
 endmodule
 
-bind tbr_list tbr_fv_list_check u_fv_list (.*);
+bind tbr_list tbr_fv_list_check u_fv_list (
+    .*,
+    .s1_a_r(g_ab[0].s1_r),
+    .s1_b_r(g_ab[1].s1_r)
+);

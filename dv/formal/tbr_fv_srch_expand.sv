@@ -10,7 +10,7 @@ module tbr_srch_expand
     input logic        [     QAM_W-1:0]                 i_s1_qam,
     input cplx_lat_t   [MAX_LAYERS-1:0]                 i_s1_y_hat,
     input logic signed [MAX_LAYERS-1:0][     LAT_W-1:0] i_s1_r_diag,
-    input cplx_lat_t   [MAX_LAYERS-1:0][MAX_LAYERS-1:0] i_s1_r_off,
+    input cplx_lat_t   [   UPPER_N-1:0]                 i_s1_r_upper,
 
     // STAGE 4
     input  logic [  ITER_W-1:0]             i_s4_iter,

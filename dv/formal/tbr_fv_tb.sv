@@ -626,7 +626,7 @@ module tbr_fv_tb;
   logic        [     QAM_W-1:0]                 expand_qam;
   cplx_lat_t   [MAX_LAYERS-1:0]                 expand_y_hat;
   logic signed [MAX_LAYERS-1:0][     LAT_W-1:0] expand_r_diag;
-  cplx_lat_t   [MAX_LAYERS-1:0][MAX_LAYERS-1:0] expand_r_off;
+  cplx_lat_t   [   UPPER_N-1:0]                 expand_r_upper;
   logic        [    ITER_W-1:0]                 expand_iter;
 
   always @(negedge clk) begin
@@ -637,7 +637,7 @@ module tbr_fv_tb;
     expand_qam = QAM_W'(2 * $urandom_range(1, MAX_QAM_BITS / 2));
     expand_y_hat = {MAX_LAYERS{$urandom}};
     expand_r_diag = {MAX_LAYERS{LAT_W'($urandom_range(1, 400))}};
-    expand_r_off = {MAX_LAYERS * MAX_LAYERS{$urandom}};
+    expand_r_upper = {UPPER_N{$urandom}};
     expand_iter = ITER_W'($urandom);
   end
 
@@ -649,7 +649,7 @@ module tbr_fv_tb;
       .i_qam   (expand_qam),
       .i_y_hat (expand_y_hat),
       .i_r_diag(expand_r_diag),
-      .i_r_off (expand_r_off),
+      .i_r_upper(expand_r_upper),
       .i_iter  (expand_iter)
   );
 

@@ -6,7 +6,7 @@ IRC_C := $(filter-out %_test.c,$(wildcard dv/model/*.c)) dv/irc/tbr_irc_float.c
 IRC_JOBS ?= 2
 IRC_SEEDS ?= 1 2
 # The bit-exact comparison with the reference model's tbr_irc functions
-IRC_MODEL ?= 0
+IRC_MODEL ?= 1
 
 # Waived for the bench only: package parameters that other units use, and the
 # bench's blocking updates, declaration initial values and counters shared by

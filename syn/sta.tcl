@@ -5,7 +5,11 @@ set summary_file $::env(TBR_SUMMARY)
 set failures {}
 
 if { $stage == "synth" } {
-  load_design 1_synth.odb 1_synth.sdc
+  if { [env_var_exists_and_non_empty TBR_NETLIST] } {
+    load_design $::env(TBR_NETLIST) 1_2_yosys.sdc
+  } else {
+    load_design 1_synth.odb 1_synth.sdc
+  }
 
   # The reset net has no buffer tree before placement, so its slew would
   # swamp every path. Reset timing is signed off after routing instead.
@@ -93,6 +97,32 @@ foreach corner $::env(CORNERS) {
   record "internal_setup_slack $corner" [format %.1f [get_property $worst slack]]
   record "internal_setup_from $corner" [get_full_name [get_property $worst startpoint]]
   record "internal_setup_to $corner" [get_full_name [get_property $worst endpoint]]
+}
+
+# PATHS BETWEEN UNITS
+# Each link is named by its bus in the top, and its worst path through any
+# bit of that bus is recorded, so a link that was not timed shows up.
+foreach link [env_var_or_empty TBR_LINKS] {
+  set nets {}
+  foreach net [get_nets -quiet "${link}*"] {
+    if { [regexp "^${link}(\\\[|$)" [get_full_name $net]] } {
+      lappend nets $net
+    }
+  }
+  if { [llength $nets] == 0 } {
+    lappend failures "no net for link $link"
+    continue
+  }
+  set ends [find_timing_paths -corner WC -path_delay max -through $nets \
+              -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if { [llength $ends] == 0 } {
+    lappend failures "no path through link $link"
+    continue
+  }
+  set worst [lindex $ends 0]
+  record "link_setup_slack $link WC" [format %.1f [get_property $worst slack]]
+  record "link_setup_from $link WC" [get_full_name [get_property $worst startpoint]]
+  record "link_setup_to $link WC" [get_full_name [get_property $worst endpoint]]
 }
 
 report_checks -corner WC -path_delay max -format full_clock_expanded \

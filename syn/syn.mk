@@ -12,6 +12,10 @@ MACRO_OWNERS_tbr_egr := g_carrier
 MACRO_OWNERS_tbr_rot := u_wait
 MACRO_OWNERS_tbr_irc := u_wait
 
+# Buses between units whose worst path the whole-design summary records
+LINKS_tbr_top := desc_view desc_pop epoch search load_valid load_ready result result_valid \
+  result_ready refund refund_valid slot_free
+
 .PHONY: synth synth-unit synth-units pnr gate-check
 
 # STOCK FLOW
@@ -22,13 +26,15 @@ orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk TBR_ROOT=$(CURDIR) \
   WORK_HOME=$(abspath $(1)) DESIGN_NAME=$(2) TBR_BUILD=$(3) NUM_CORES=$(SYN_CORES)
 
-# Arguments: work folder, top module, build, stage. The summary is removed
+# Arguments: work folder, top module, build, stage, and for a linked design
+# the netlist to time instead of the flow's database. The summary is removed
 # first, so a run that stops early leaves no verdict behind.
 define sta_check
 	rm -f $(1)/$(4).summary
 	$(call orfs,$(1),$(2),$(3)) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
 	  RUN_LOG_NAME_STEM=sta_$(4) TBR_STAGE=$(4) TBR_SUMMARY=$(abspath $(1))/$(4).summary \
-	  TBR_MACRO_OWNERS="$(MACRO_OWNERS_$(2))" > $(1)/sta_$(4).log 2>&1 || true
+	  TBR_NETLIST=$(5) TBR_MACRO_OWNERS="$(MACRO_OWNERS_$(2))" TBR_LINKS="$(LINKS_$(2))" \
+	  > $(1)/sta_$(4).log 2>&1 || true
 	@echo "$(2) $(3) build, $(4):"
 	@cat $(1)/$(4).summary 2>/dev/null || \
 	  { echo "no timing summary, see $(1)/sta_$(4).log"; exit 1; }
@@ -36,10 +42,21 @@ define sta_check
 endef
 
 # FULL-SIZE SYNTHESIS
+# The engine is synthesized once, on its own, and the top is synthesized
+# with the engine as a black box. Linking the two netlists by module name
+# gives all sixteen engines the same gates, and every path between units is
+# timed through them. Sixteen separate engine copies in one Yosys run do not
+# finish in reasonable time.
+ENGINE_DIR = $(SYN_BUILD)/large-tbr_srch
+ENGINE_NETLIST = $(abspath $(ENGINE_DIR))/results/asap7/tbr_srch/base/1_2_yosys.v
+TOP_RESULTS = $(abspath $(SYN_BUILD)/large)/results/asap7/tbr_top/base
+
 synth:
-	@mkdir -p $(SYN_BUILD)/large
-	$(call orfs,$(SYN_BUILD)/large,tbr_top,large) synth
-	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth)
+	@mkdir -p $(ENGINE_DIR) $(SYN_BUILD)/large
+	$(call orfs,$(ENGINE_DIR),tbr_srch,large) synth
+	$(call orfs,$(SYN_BUILD)/large,tbr_top,large) SYNTH_BLACKBOXES=tbr_srch $(TOP_RESULTS)/1_2_yosys.v
+	cat $(TOP_RESULTS)/1_2_yosys.v $(ENGINE_NETLIST) > $(TOP_RESULTS)/1_2_linked.v
+	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth,1_2_linked.v)
 
 # One unit of the large build, for when the whole top does not fit
 synth-unit:

@@ -16,7 +16,7 @@ MACRO_OWNERS_tbr_irc := u_wait
 LINKS_tbr_top := desc_view desc_pop epoch search load_valid load_ready result result_valid \
   result_ready refund refund_valid slot_free
 
-.PHONY: synth synth-unit synth-units pnr gate-check
+.PHONY: synth synth-engine-netlist synth-shell-netlist synth-unit synth-units pnr gate-check
 
 # STOCK FLOW
 # Arguments: work folder, top module, build. Our own make flags are dropped,
@@ -52,11 +52,21 @@ ENGINE_NETLIST = $(abspath $(ENGINE_DIR))/results/asap7/tbr_srch/base/1_2_yosys.
 TOP_RESULTS = $(abspath $(SYN_BUILD)/large)/results/asap7/tbr_top/base
 
 synth:
-	@mkdir -p $(ENGINE_DIR) $(SYN_BUILD)/large
-	$(call orfs,$(ENGINE_DIR),tbr_srch,large) synth
-	$(call orfs,$(SYN_BUILD)/large,tbr_top,large) SYNTH_BLACKBOXES=tbr_srch $(TOP_RESULTS)/1_2_yosys.v
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 synth-engine-netlist synth-shell-netlist
 	cat $(TOP_RESULTS)/1_2_yosys.v $(ENGINE_NETLIST) > $(TOP_RESULTS)/1_2_linked.v
 	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth,1_2_linked.v)
+
+# The two halves do not depend on each other, so they run side by side.
+synth-engine-netlist:
+	@mkdir -p $(ENGINE_DIR)
+	$(call orfs,$(ENGINE_DIR),tbr_srch,large) $(ENGINE_NETLIST) > $(ENGINE_DIR)/synth.log 2>&1 || \
+	  { tail -20 $(ENGINE_DIR)/synth.log; exit 1; }
+
+synth-shell-netlist:
+	@mkdir -p $(SYN_BUILD)/large
+	$(call orfs,$(SYN_BUILD)/large,tbr_top,large) SYNTH_BLACKBOXES=tbr_srch \
+	  $(TOP_RESULTS)/1_2_yosys.v > $(SYN_BUILD)/large/synth.log 2>&1 || \
+	  { tail -20 $(SYN_BUILD)/large/synth.log; exit 1; }
 
 # One unit of the large build, for when the whole top does not fit
 synth-unit:

@@ -151,6 +151,7 @@ module tbr_cmd
   logic [NUM_CARRIERS-1:0][APB_DATA_W-1:0] desc2_read;
   desc_t [NUM_CARRIERS-1:0][DESC_DEPTH-1:0] entry_r;
   logic [NUM_CARRIERS-1:0][QCOUNT_W-1:0] count_r;
+  logic [NUM_CARRIERS-1:0][QCOUNT_W-1:0] queue_count;  // entries not yet claimed by a header
   logic [NUM_CARRIERS-1:0] job_r;
   logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_r;
   reject_e [NUM_CARRIERS-1:0] push_status_r;
@@ -294,7 +295,7 @@ module tbr_cmd
   always_comb begin
     queue_full = 1'b0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (car_hit_r[c] && count_r[c] == QCOUNT_W'(DESC_DEPTH)) begin
+      if (car_hit_r[c] && queue_count[c] == QCOUNT_W'(DESC_DEPTH)) begin
         queue_full = 1'b1;
       end
     end
@@ -320,7 +321,11 @@ module tbr_cmd
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_queue
     logic [QIDX_W-1:0] write_index;
 
-    assign write_index = QIDX_W'(count_r[c] - QCOUNT_W'(i_desc_pop[c]));
+    // tbr_ing registers its pop, so a pop arrives in the cycle after the
+    // header that claimed the entry. The full rule and the QUEUE register
+    // count the entry as gone from the header's cycle on.
+    assign queue_count[c] = count_r[c] - QCOUNT_W'(i_desc_pop[c]);
+    assign write_index    = QIDX_W'(queue_count[c]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -548,7 +553,7 @@ module tbr_cmd
               SEL_DESC1:       read_data = desc1_read[c];
               SEL_DESC2:       read_data = desc2_read[c];
               SEL_PUSH_STATUS: read_data = APB_DATA_W'(push_status_r[c]);
-              SEL_QUEUE:       read_data = APB_DATA_W'(count_r[c]);
+              SEL_QUEUE:       read_data = APB_DATA_W'(queue_count[c]);
               SEL_CNT_REJECT:  read_data = cnt_reject_r[c];
               SEL_CNT_FRAMING: read_data = cnt_framing_r[c];
               SEL_CNT_SAT:     read_data = cnt_sat_r[c];
@@ -597,7 +602,7 @@ module tbr_cmd
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[c] <= QCOUNT_W'(DESC_DEPTH));
     a_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push_queue[c] |-> count_r[c] < QCOUNT_W'(DESC_DEPTH));
+      push_queue[c] |-> queue_count[c] < QCOUNT_W'(DESC_DEPTH));
     a_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop[c] |-> count_r[c] != '0);
   end

@@ -120,6 +120,8 @@ module tbr_ing
   logic                                        block_r;
   logic                                        block_nxt;
   logic         [NUM_CARRIERS-1:0]             abort_done_r;
+  logic         [NUM_CARRIERS-1:0]             pop_r;
+  logic         [NUM_CARRIERS-1:0]             pop_nxt;
 
   // BEAT DECODE
   logic                                        accept;
@@ -311,7 +313,7 @@ module tbr_ing
     grp_push          = 1'b0;
     framing_nxt       = '0;
     block_nxt         = 1'b0;
-    o_desc_pop        = '0;
+    pop_nxt           = '0;
 
     // BEATS
     if (accept && is_header) begin
@@ -436,7 +438,7 @@ module tbr_ing
         framing_nxt = step_onehot;
         state_nxt   = step_tlast ? ST_IDLE : ST_DROP;
       end else begin
-        o_desc_pop    = step_onehot;
+        pop_nxt       = step_onehot;
         close_idx_nxt = '0;
         if (step_ahead != '0) begin
           // Entry ahead of the match: closed out, header keeps waiting
@@ -499,6 +501,7 @@ module tbr_ing
       framing_r       <= '0;
       block_r         <= 1'b0;
       abort_done_r    <= '0;
+      pop_r           <= '0;
     end else begin
       state_r         <= state_nxt;
       ret_r           <= ret_nxt;
@@ -517,6 +520,7 @@ module tbr_ing
       framing_r       <= framing_nxt;
       block_r         <= block_nxt;
       abort_done_r    <= i_abort;
+      pop_r           <= pop_nxt;
     end
   end
 
@@ -536,6 +540,11 @@ module tbr_ing
   assign o_framing_inc       = framing_r;
   assign o_block_framing_inc = block_r;
   assign o_abort_done        = abort_done_r;
+
+  // The pop reaches tbr_cmd one cycle after the match, so the view of that
+  // carrier is one entry stale for a cycle. No header step can read it then,
+  // because a pop always leads to an open symbol or a close-out.
+  assign o_desc_pop          = pop_r;
 
   // GROUP RECORD
   always_comb begin
@@ -613,7 +622,11 @@ module tbr_ing
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_assert
     a_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_pop[c] |-> i_desc_view[c].valid[0] && !i_abort[c]);
+      pop_nxt[c] |-> i_desc_view[c].valid[0] && !i_abort[c]);
+
+    a_view_settled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop_r[c] && step_go && step_car == CAR_IDX_W'(c) |-> step_drop);
   end
 `endif
 

@@ -61,16 +61,20 @@ reject table gives the code, and at the end of that cycle:
 * a queued push appends the staging fields to the queue.
 
 The full rule sees the queue as it stands at the start of the completing
-cycle. A pop by tbr_ing in that same cycle does not make room, so a push to a
-queue of 8 is rejected even if an entry leaves in that cycle.
+cycle. A claim by tbr_ing in that same cycle does not make room, so a push to
+a queue of 8 is rejected even if a header takes an entry in that cycle.
 
 Descriptor queue
 ~~~~~~~~~~~~~~~~
 
 Each carrier has an 8-entry queue, oldest first, shown whole to tbr_ing as
-``desc_view_t``. tbr_ing pops entry 0 with ``i_desc_pop``, at most once a
-cycle per carrier. A queued descriptor is visible from the cycle after its
-push completes. The ``QUEUE`` register counts the entries.
+``desc_view_t``. tbr_ing claims entry 0 in the cycle a header takes it and
+pops it with ``i_desc_pop`` one cycle later, at most once a cycle per carrier.
+The pop is registered for timing. From the claiming cycle on, the full rule
+and the ``QUEUE`` register no longer count the entry, although the view still
+shows it for one cycle. tbr_ing never reads the view of a carrier in the cycle
+of its pop. A queued descriptor is visible from the cycle after its push
+completes. The ``QUEUE`` register counts the entries.
 
 The job index of entry 0 is the parity of the number of entries popped from
 that carrier since reset. Entries removed by an abort are not popped and do
@@ -126,7 +130,7 @@ Normal operation
 
 tbr_ing holds at most one open symbol. A header beat is matched in the cycle
 it is accepted, and when the match is entry 0 of the queue that entry is
-popped in the same cycle, so a packet costs no idle cycle. The expected beats
+claimed in the same cycle, so a packet costs no idle cycle. The expected beats
 then follow as in the interface note, checked one a cycle for kind and for
 group index (``TUSER[5:2]`` equal to the group count within the symbol,
 modulo 16).
@@ -134,7 +138,7 @@ modulo 16).
 The job carries:
 
 * the carrier and the descriptor of the matched entry,
-* the job index of entry 0 in the cycle it is popped,
+* the job index of entry 0 in the cycle it is claimed,
 * the epoch of the carrier in the cycle the header is accepted.
 
 Records

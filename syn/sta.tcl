@@ -99,6 +99,34 @@ foreach corner $::env(CORNERS) {
   record "internal_setup_to $corner" [get_full_name [get_property $worst endpoint]]
 }
 
+# WORST PATH PER PART
+# Register data pins are grouped by the first instance in their name, with
+# indices dropped, so the sixteen engines share one group. Registers of the
+# top module itself form a group of their own.
+set part_pins [dict create]
+foreach pin [all_registers -data_pins] {
+  set name [get_full_name $pin]
+  set name [string range $name 0 [expr {[string last / $name] - 1}]]
+  set slash [string first / $name]
+  if { $slash < 0 } {
+    set part $::env(DESIGN_NAME)
+  } else {
+    regsub -all {\[[0-9]+\]} [string range $name 0 [expr {$slash - 1}]] {} part
+  }
+  dict lappend part_pins $part $pin
+}
+foreach part [lsort [dict keys $part_pins]] {
+  set ends [find_timing_paths -corner WC -path_delay max -to [dict get $part_pins $part] \
+              -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if { [llength $ends] == 0 } {
+    continue
+  }
+  set worst [lindex $ends 0]
+  record "part_setup_slack $part WC" [format %.1f [get_property $worst slack]]
+  record "part_setup_from $part WC" [get_full_name [get_property $worst startpoint]]
+  record "part_setup_to $part WC" [get_full_name [get_property $worst endpoint]]
+}
+
 # PATHS BETWEEN UNITS
 # Each link is named by its bus in the top, and its worst path through any
 # bit of that bus is recorded, so a link that was not timed shows up.

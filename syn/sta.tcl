@@ -100,57 +100,57 @@ foreach corner $::env(CORNERS) {
 }
 
 # WORST PATH PER PART
-# Register data pins are grouped by the first instance in their name, with
-# indices dropped, so the sixteen engines share one group. Registers of the
-# top module itself form a group of their own.
-set part_pins [dict create]
-foreach pin [all_registers -data_pins] {
-  set name [get_full_name $pin]
-  set name [string range $name 0 [expr {[string last / $name] - 1}]]
-  set slash [string first / $name]
-  if { $slash < 0 } {
-    set part $::env(DESIGN_NAME)
-  } else {
-    regsub -all {\[[0-9]+\]} [string range $name 0 [expr {$slash - 1}]] {} part
+# Register pins are grouped by the first instance in their name, with indices
+# dropped, so the sixteen engines share one group. Registers of the top
+# module itself form a group of their own.
+proc group_by_part { pins } {
+  set groups [dict create]
+  foreach pin $pins {
+    set name [get_full_name $pin]
+    set name [string range $name 0 [expr {[string last / $name] - 1}]]
+    set slash [string first / $name]
+    if { $slash < 0 } {
+      set part $::env(DESIGN_NAME)
+    } else {
+      regsub -all {\[[0-9]+\]} [string range $name 0 [expr {$slash - 1}]] {} part
+    }
+    dict lappend groups $part $pin
   }
-  dict lappend part_pins $part $pin
+  return $groups
 }
-foreach part [lsort [dict keys $part_pins]] {
-  set ends [find_timing_paths -corner WC -path_delay max -to [dict get $part_pins $part] \
-              -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+
+proc record_worst { kind label args } {
+  set ends [find_timing_paths -corner WC -path_delay max -group_path_count 1 \
+              -endpoint_path_count 1 -sort_by_slack {*}$args]
   if { [llength $ends] == 0 } {
-    continue
+    return 0
   }
   set worst [lindex $ends 0]
-  record "part_setup_slack $part WC" [format %.1f [get_property $worst slack]]
-  record "part_setup_from $part WC" [get_full_name [get_property $worst startpoint]]
-  record "part_setup_to $part WC" [get_full_name [get_property $worst endpoint]]
+  record "${kind}_slack $label WC" [format %.1f [get_property $worst slack]]
+  record "${kind}_from $label WC" [get_full_name [get_property $worst startpoint]]
+  record "${kind}_to $label WC" [get_full_name [get_property $worst endpoint]]
+  return 1
+}
+
+set part_ends [group_by_part [all_registers -data_pins]]
+foreach part [lsort [dict keys $part_ends]] {
+  record_worst part_setup $part -to [dict get $part_ends $part]
 }
 
 # PATHS BETWEEN UNITS
-# Each link is named by its bus in the top, and its worst path through any
-# bit of that bus is recorded, so a link that was not timed shows up.
+# Each link names a sending and a receiving part. A link without registers on
+# either side, or without a timed path, fails the run.
+if { [llength [env_var_or_empty TBR_LINKS]] > 0 } {
+  set part_starts [group_by_part [all_registers -clock_pins]]
+}
 foreach link [env_var_or_empty TBR_LINKS] {
-  set nets {}
-  foreach net [get_nets -quiet "${link}*"] {
-    if { [regexp "^${link}(\\\[|$)" [get_full_name $net]] } {
-      lappend nets $net
-    }
+  lassign [split $link :] from to
+  if { ![dict exists $part_starts $from] || ![dict exists $part_ends $to] } {
+    lappend failures "no registers for link $link"
+  } elseif { ![record_worst link_setup $link -from [dict get $part_starts $from] \
+                 -to [dict get $part_ends $to]] } {
+    lappend failures "no path for link $link"
   }
-  if { [llength $nets] == 0 } {
-    lappend failures "no net for link $link"
-    continue
-  }
-  set ends [find_timing_paths -corner WC -path_delay max -through $nets \
-              -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
-  if { [llength $ends] == 0 } {
-    lappend failures "no path through link $link"
-    continue
-  }
-  set worst [lindex $ends 0]
-  record "link_setup_slack $link WC" [format %.1f [get_property $worst slack]]
-  record "link_setup_from $link WC" [get_full_name [get_property $worst startpoint]]
-  record "link_setup_to $link WC" [get_full_name [get_property $worst endpoint]]
 }
 
 report_checks -corner WC -path_delay max -format full_clock_expanded \

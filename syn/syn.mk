@@ -3,8 +3,10 @@ IVERILOG ?= iverilog
 VVP ?= vvp
 SYN_BUILD := $(BUILD)/syn
 SYN_CORES ?= 3
+SYN_JOBS ?= 4
 UNIT ?= tbr_egr
-SYN_UNITS := tbr_cmd tbr_ing tbr_irc tbr_qr tbr_rot tbr_disp tbr_srch tbr_llr tbr_egr
+# Largest first, so the parallel parts of a whole-design run end together
+SYN_UNITS := tbr_srch tbr_irc tbr_qr tbr_rot tbr_llr tbr_disp tbr_egr tbr_ing tbr_cmd
 
 # RAM wrappers that must land on fakeregfile macros, per synthesized top
 MACRO_OWNERS_tbr_top := u_egr u_rot*u_wait u_irc*u_wait
@@ -12,11 +14,11 @@ MACRO_OWNERS_tbr_egr := g_carrier
 MACRO_OWNERS_tbr_rot := u_wait
 MACRO_OWNERS_tbr_irc := u_wait
 
-# Buses between units whose worst path the whole-design summary records
-LINKS_tbr_top := desc_view desc_pop epoch search load_valid load_ready result result_valid \
-  result_ready refund refund_valid slot_free
+# Unit pairs, sender first, whose worst path the whole-design summary records
+LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_disp:g_engine.u_srch g_engine.u_srch:u_disp \
+  g_engine.u_srch:u_llr u_llr:g_engine.u_srch u_llr:u_disp u_egr:u_disp
 
-.PHONY: synth synth-engine-netlist synth-shell-netlist synth-unit synth-units pnr gate-check
+.PHONY: synth synth-top-shell synth-unit synth-units pnr gate-check
 
 # STOCK FLOW
 # Arguments: work folder, top module, build. Our own make flags are dropped,
@@ -42,29 +44,30 @@ define sta_check
 endef
 
 # FULL-SIZE SYNTHESIS
-# The engine is synthesized once, on its own, and the top is synthesized
-# with the engine as a black box. Linking the two netlists by module name
-# gives all sixteen engines the same gates, and every path between units is
-# timed through them. Sixteen separate engine copies in one Yosys run do not
-# finish in reasonable time.
-ENGINE_DIR = $(SYN_BUILD)/large-tbr_srch
-ENGINE_NETLIST = $(abspath $(ENGINE_DIR))/results/asap7/tbr_srch/base/1_2_yosys.v
-TOP_RESULTS = $(abspath $(SYN_BUILD)/large)/results/asap7/tbr_top/base
+# Every unit is synthesized on its own, as by synth-unit and in the same
+# folder, and the top is synthesized with the units as black boxes. The
+# netlists are then linked by module name and timed together, so the sixteen
+# engines share one netlist and every path between units is timed. A single
+# run would synthesize sixteen engine copies, and does not finish here.
+part_netlist = $(abspath $(SYN_BUILD))/large-$(1)/results/asap7/$(1)/base/1_2_yosys.v
+TOP_RESULTS = $(abspath $(SYN_BUILD))/large/results/asap7/tbr_top/base
 
 synth:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 synth-engine-netlist synth-shell-netlist
-	cat $(TOP_RESULTS)/1_2_yosys.v $(ENGINE_NETLIST) > $(TOP_RESULTS)/1_2_linked.v
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SYN_JOBS) \
+	  $(addprefix synth-part-,$(SYN_UNITS)) synth-top-shell
+	cat $(TOP_RESULTS)/1_2_yosys.v $(foreach unit,$(SYN_UNITS),$(call part_netlist,$(unit))) \
+	  > $(TOP_RESULTS)/1_2_linked.v
 	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth,1_2_linked.v)
 
-# The two halves do not depend on each other, so they run side by side.
-synth-engine-netlist:
-	@mkdir -p $(ENGINE_DIR)
-	$(call orfs,$(ENGINE_DIR),tbr_srch,large) $(ENGINE_NETLIST) > $(ENGINE_DIR)/synth.log 2>&1 || \
-	  { tail -20 $(ENGINE_DIR)/synth.log; exit 1; }
+synth-part-%:
+	@mkdir -p $(SYN_BUILD)/large-$*
+	$(call orfs,$(SYN_BUILD)/large-$*,$*,large) $(call part_netlist,$*) \
+	  > $(SYN_BUILD)/large-$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/large-$*/synth.log; exit 1; }
 
-synth-shell-netlist:
+# Flat, because the flow cannot weigh a black box when it keeps hierarchy
+synth-top-shell:
 	@mkdir -p $(SYN_BUILD)/large
-	$(call orfs,$(SYN_BUILD)/large,tbr_top,large) SYNTH_BLACKBOXES=tbr_srch \
+	$(call orfs,$(SYN_BUILD)/large,tbr_top,large) SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(SYN_UNITS)" \
 	  $(TOP_RESULTS)/1_2_yosys.v > $(SYN_BUILD)/large/synth.log 2>&1 || \
 	  { tail -20 $(SYN_BUILD)/large/synth.log; exit 1; }
 

@@ -31,12 +31,34 @@ proc record { key value } {
   lappend lines "$key $value"
 }
 
+# BLOCKS
+# A block that enters as an abstract view brings the figures of its own run.
+set block_figures [dict create]
+foreach entry [env_var_or_empty TBR_BLOCK_SUMMARIES] {
+  lassign [split $entry =] name file
+  set handle [open $file]
+  set figures [dict create]
+  foreach line [split [read $handle] "\n"] {
+    if { [llength $line] == 2 } {
+      dict set figures {*}$line
+    }
+  }
+  close $handle
+  dict set block_figures $name $figures
+  if { [dict get $figures result] != "PASS" } {
+    lappend failures "block $name fails its own check"
+  }
+}
+
 # CELLS, FLOPS AND MACROS
 set cells 0
 set macros {}
+set block_insts [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if { [string match fakeregfile* [$master getName]] } {
+  if { [dict exists $block_figures [$master getName]] } {
+    dict lappend block_insts [$master getName] [$inst getName]
+  } elseif { [string match fakeregfile* [$master getName]] } {
     lappend macros [$inst getName]
   } elseif { [$master getType] == "CORE" || [string match CORE_TIE* [$master getType]] } {
     incr cells
@@ -44,10 +66,20 @@ foreach inst [$block getInsts] {
 }
 set flops [llength [all_registers -edge_triggered -cells]]
 set latches [llength [all_registers -level_sensitive -cells]]
+set macro_count [llength $macros]
+dict for {name insts} $block_insts {
+  set figures [dict get $block_figures $name]
+  set count [llength $insts]
+  record "block_instances $name" $count
+  incr cells [expr {$count * [dict get $figures cells]}]
+  incr flops [expr {$count * [dict get $figures flops]}]
+  incr latches [expr {$count * [dict get $figures latches]}]
+  incr macro_count [expr {$count * [dict get $figures macros]}]
+}
 record cells $cells
 record flops $flops
 record latches $latches
-record macros [llength $macros]
+record macros $macro_count
 if { $latches != 0 } {
   lappend failures "$latches latches"
 }
@@ -104,12 +136,15 @@ foreach corner $::env(CORNERS) {
 # dropped, so the sixteen engines share one group. Registers of the top
 # module itself form a group of their own.
 proc group_by_part { pins } {
+  global block_names
   set groups [dict create]
   foreach pin $pins {
     set name [get_full_name $pin]
     set name [string range $name 0 [expr {[string last / $name] - 1}]]
     set slash [string first / $name]
-    if { $slash < 0 } {
+    if { $slash < 0 && [lsearch -exact $block_names $name] >= 0 } {
+      regsub -all {\[[0-9]+\]} $name {} part
+    } elseif { $slash < 0 } {
       set part $::env(DESIGN_NAME)
     } else {
       regsub -all {\[[0-9]+\]} [string range $name 0 [expr {$slash - 1}]] {} part
@@ -132,7 +167,25 @@ proc record_worst { kind label args } {
   return 1
 }
 
-set part_ends [group_by_part [all_registers -data_pins]]
+# The pins of a block instance stand for its registers.
+set block_names [concat {*}[dict values $block_insts]]
+set block_starts {}
+set block_ends {}
+dict for {name insts} $block_insts {
+  foreach inst $insts {
+    foreach pin [get_pins -of_objects [get_cells $inst]] {
+      if { [get_property $pin direction] != "input" } {
+        continue
+      } elseif { [get_property $pin is_clock] } {
+        lappend block_starts $pin
+      } else {
+        lappend block_ends $pin
+      }
+    }
+  }
+}
+
+set part_ends [group_by_part [concat [all_registers -data_pins] $block_ends]]
 foreach part [lsort [dict keys $part_ends]] {
   record_worst part_setup $part -to [dict get $part_ends $part]
 }
@@ -141,7 +194,7 @@ foreach part [lsort [dict keys $part_ends]] {
 # Each link names a sending and a receiving part. A link without registers on
 # either side, or without a timed path, fails the run.
 if { [llength [env_var_or_empty TBR_LINKS]] > 0 } {
-  set part_starts [group_by_part [all_registers -clock_pins]]
+  set part_starts [group_by_part [concat [all_registers -clock_pins] $block_starts]]
 }
 foreach link [env_var_or_empty TBR_LINKS] {
   lassign [split $link :] from to

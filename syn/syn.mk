@@ -18,7 +18,7 @@ MACRO_OWNERS_tbr_irc := u_wait
 LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_disp:g_engine.u_srch g_engine.u_srch:u_disp \
   g_engine.u_srch:u_llr u_llr:g_engine.u_srch u_llr:u_disp u_egr:u_disp
 
-.PHONY: synth synth-top-shell synth-unit synth-units pnr gate-check
+.PHONY: synth synth-engine-abstract synth-top-shell synth-unit synth-units pnr gate-check
 
 # STOCK FLOW
 # Arguments: work folder, top module, build. Our own make flags are dropped,
@@ -29,13 +29,14 @@ orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   WORK_HOME=$(abspath $(1)) DESIGN_NAME=$(2) TBR_BUILD=$(3) NUM_CORES=$(SYN_CORES)
 
 # Arguments: work folder, top module, build, stage, and for a linked design
-# the netlist to time instead of the flow's database. The summary is removed
-# first, so a run that stops early leaves no verdict behind.
+# the netlist to time instead of the flow's database and the views of its
+# blocks. The summary is removed first, so a run that stops early leaves no
+# verdict behind.
 define sta_check
 	rm -f $(1)/$(4).summary
 	$(call orfs,$(1),$(2),$(3)) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
 	  RUN_LOG_NAME_STEM=sta_$(4) TBR_STAGE=$(4) TBR_SUMMARY=$(abspath $(1))/$(4).summary \
-	  TBR_NETLIST=$(5) TBR_MACRO_OWNERS="$(MACRO_OWNERS_$(2))" TBR_LINKS="$(LINKS_$(2))" \
+	  TBR_NETLIST=$(5) TBR_MACRO_OWNERS="$(MACRO_OWNERS_$(2))" TBR_LINKS="$(LINKS_$(2))" $(6) \
 	  > $(1)/sta_$(4).log 2>&1 || true
 	@echo "$(2) $(3) build, $(4):"
 	@cat $(1)/$(4).summary 2>/dev/null || \
@@ -46,23 +47,37 @@ endef
 # FULL-SIZE SYNTHESIS
 # Every unit is synthesized on its own, as by synth-unit and in the same
 # folder, and the top is synthesized with the units as black boxes. The
-# netlists are then linked by module name and timed together, so the sixteen
-# engines share one netlist and every path between units is timed. A single
-# run would synthesize sixteen engine copies, and does not finish here.
+# netlists are then linked by module name and timed together. The engine
+# enters as an abstract view made from its netlist, because sixteen linked
+# engine netlists would need about 14 GB in OpenROAD for one corner.
 part_netlist = $(abspath $(SYN_BUILD))/large-$(1)/results/asap7/$(1)/base/1_2_yosys.v
 TOP_RESULTS = $(abspath $(SYN_BUILD))/large/results/asap7/tbr_top/base
+ENGINE_DIR = $(SYN_BUILD)/large-tbr_srch
+ABSTRACT_DIR = $(abspath $(ENGINE_DIR))/abstract
+LINKED_UNITS := $(filter-out tbr_srch,$(SYN_UNITS))
+ENGINE_VIEWS = TBR_BLOCK_LEFS=$(ABSTRACT_DIR)/tbr_srch.lef \
+  TBR_BLOCK_LIBS_WC=$(ABSTRACT_DIR)/tbr_srch_WC.lib TBR_BLOCK_LIBS_BC=$(ABSTRACT_DIR)/tbr_srch_BC.lib \
+  TBR_BLOCK_SUMMARIES=tbr_srch=$(abspath $(ENGINE_DIR))/synth.summary
 
 synth:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SYN_JOBS) \
-	  $(addprefix synth-part-,$(SYN_UNITS)) synth-top-shell
-	cat $(TOP_RESULTS)/1_2_yosys.v $(foreach unit,$(SYN_UNITS),$(call part_netlist,$(unit))) \
+	  synth-engine-abstract $(addprefix synth-part-,$(LINKED_UNITS)) synth-top-shell
+	cat $(TOP_RESULTS)/1_2_yosys.v $(foreach unit,$(LINKED_UNITS),$(call part_netlist,$(unit))) \
 	  > $(TOP_RESULTS)/1_2_linked.v
-	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth,1_2_linked.v)
+	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth,1_2_linked.v,$(ENGINE_VIEWS))
 
 synth-part-%:
 	@mkdir -p $(SYN_BUILD)/large-$*
 	$(call orfs,$(SYN_BUILD)/large-$*,$*,large) $(call part_netlist,$*) \
 	  > $(SYN_BUILD)/large-$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/large-$*/synth.log; exit 1; }
+
+# The engine's own timing check comes first, then its views
+synth-engine-abstract:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=tbr_srch
+	@mkdir -p $(ABSTRACT_DIR)
+	$(call orfs,$(ENGINE_DIR),tbr_srch,large) run RUN_SCRIPT=$(CURDIR)/syn/abstract.tcl \
+	  RUN_LOG_NAME_STEM=abstract TBR_ABSTRACT_DIR=$(ABSTRACT_DIR) > $(ENGINE_DIR)/abstract.log 2>&1 || \
+	  { tail -20 $(ENGINE_DIR)/abstract.log; exit 1; }
 
 # Flat, because the flow cannot weigh a black box when it keeps hierarchy
 synth-top-shell:

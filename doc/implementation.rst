@@ -50,22 +50,53 @@ OpenRCX and every path, reset included, is judged at both corners.
 Synthesis
 ---------
 
-``make synth`` runs the flow's synthesis step on the whole large build and
-then times the netlist. The summary gives the cell, flop, latch and macro
-counts, the worst setup and hold slack at each corner with the start and end
-point of each worst path, and the number of macros under each RAM owner. It
-fails on a latch, on a negative setup slack, or on an owner without a macro.
-The owners are the reorder buffers (``u_egr``) and the RE wait buffers
-(``u_rot`` and ``u_irc``).
+``make synth-unit UNIT=<unit>`` runs the flow's synthesis step on one unit of
+the large build and then times the netlist. The summary gives the cell, flop,
+latch and macro counts, the worst setup and hold slack at each corner with
+the start and end point of each worst path, the number of macros under each
+RAM owner, and the worst setup path into each part of the unit (its own
+registers, and each child instance). It fails on a latch, on a negative setup
+slack, or on an owner without a macro. The owners are the reorder buffers
+(``u_egr``) and the RE wait buffers (``u_rot`` and ``u_irc``). tbr_list is
+synthesized inside tbr_srch.
 
-Whole-design synthesis does not finish on our machines. The slang front end
-gives every instance its own module, so the flow synthesizes sixteen separate
-copies of the engine, and one engine alone takes 11 to 14 minutes in Yosys
-and comes to about 190,000 cells. We stopped the whole-design run after 33 minutes,
-still in the coarse synthesis pass, with a projected size of about 3 million
-cells. The large build is therefore synthesized unit by unit with
-``make synth-units``, from the same configuration and constraints. tbr_list
-is synthesized inside tbr_srch.
+``make synth`` covers the whole large build. The slang front end gives every
+instance its own module, so a single flow run would synthesize sixteen copies
+of the engine. Such a run was stopped after 33 minutes, still in the coarse
+pass. Instead we synthesize every unit on its own, in the folder and with the
+settings of ``make synth-unit``, four units at a time (``SYN_JOBS``). The top
+is synthesized flat with all units as black boxes. The netlists are then
+concatenated, linked by module name and timed by OpenROAD as one flat design,
+so every path between units is timed with the real logic on both sides.
+
+The engine is the exception. Its netlist first passes its own check, as in
+``make synth-unit UNIT=tbr_srch``, and ``syn/abstract.tcl`` then writes an
+abstract view of it: a timing model per corner (``write_timing_model``) and a
+LEF outline. Nothing in the netlist is repaired or moved for this. The sixteen
+engine instances in the top are timed through that view. Linking sixteen
+engine netlists instead would need about 11.7 GB in OpenROAD for one corner
+(0.73 GB per instance, measured with four), which this machine cannot spare.
+The summary adds the engine's cells, flops and macros sixteen times over, and
+the run fails if the engine fails its own check.
+
+Besides the unit figures, the whole-design summary records the worst setup
+path into each unit and of each link below. An engine instance counts as a
+register here, with its clock pin as start point and its inputs as end
+points. A link without registers on either side, or without a timed path,
+fails the run.
+
+======================================  ==========================================
+Link (sender to receiver)               Signals
+======================================  ==========================================
+``u_cmd`` to ``u_ing``                  Descriptor view, epochs, abort
+``u_ing`` to ``u_cmd``                  Descriptor pop, framing counts
+``u_disp`` to ``g_engine.u_srch``       Search record broadcast, load valid
+``g_engine.u_srch`` to ``u_disp``       Load ready
+``g_engine.u_srch`` to ``u_llr``        Results into the 17-way selection
+``u_llr`` to ``g_engine.u_srch``        Result ready
+``u_llr`` to ``u_disp``                 Refund
+``u_egr`` to ``u_disp``                 Slot free
+======================================  ==========================================
 
 Measured with ``make synth-unit`` (large build, slack in ps, "internal" is
 register to register only):
@@ -77,7 +108,7 @@ tbr_cmd   9152    1589   0       243.6     398.9     38.4     -6.4     1983.5   
 tbr_ing   31866   5601   0       26.0      291.0     37.8     -6.8     1808.7       pass
 tbr_irc                                                                             not finished
 tbr_qr                                                                              not finished
-tbr_rot                                                                             not finished
+tbr_rot   100066  13986  8       1091.6    1438.1    0.0      0.0      1091.6       pass
 tbr_disp                                                                            not finished
 tbr_srch  190554  35552  0       217.7     386.2     64.7     5.4      1071.8       pass
 tbr_llr                                                                             not finished

@@ -87,33 +87,33 @@ module tbr_llr
   endfunction
 
   // PIPELINE CONTROL
-  logic                                       advance;
-  logic                                       fifo_ready;
-  logic        [        LAST:0]               valid_r;
-  head_t                                      head_r         [LAST];
+  logic                                                     advance;
+  logic                                                     fifo_ready;
+  logic        [        LAST:0]                             valid_r;
+  head_t       [      LAST-1:0]                             head_r;
 
   // STAGE DATA
-  path_t       [  LEAF_MAX-1:0]               path_r         [   6];
-  logic        [  LEAF_MAX-1:0][METRIC_W-1:0] exact_r        [   5];
-  logic        [  LEAF_MAX-1:0][   TIE_W-1:0] tie_r          [   6];
-  logic        [LEAF_CNT_W-1:0]               count_r;
-  logic        [  LEAF_MAX-1:0]               leaf_valid_r   [ 1:7];
-  squares_t    [  LEAF_MAX-1:0]               squares_r;
-  logic        [       K_W-1:0]               factor_r       [ 1:2];
-  logic        [  LEAF_MAX-1:0][  NORM_W-1:0] norm_r;
-  logic        [  LEAF_MAX-1:0][  PROD_W-1:0] prod_r;
-  logic        [  LEAF_MAX-1:0][  CORR_W-1:0] corr_r;
-  rescore_t    [  LEAF_MAX-1:0]               rescore_r      [ 5:7];
-  logic        [  LEAF_MAX-1:0][LEAF_MAX-1:0] before_r;
-  labels_t     [  LEAF_MAX-1:0]               labels_r       [ 6:7];
-  rescore_t                                   best_rescore_r;
-  labels_t                                    best_labels_r  [7:10];
-  logic        [  LEAF_MAX-1:0][  DIFF_W-1:0] diff_r;
-  labels_t     [  LEAF_MAX-1:0]               differs_r;
-  bit_diff_t   [  QUARTERS-1:0]               quarter_min_r;
-  bit_diff_t                                  bit_min_r;
-  sorted_llr_t                                sorted_llr_r;
-  llr_rec_t                                   packed_r;
+  path_t       [           5:0][LEAF_MAX-1:0]               path_r;
+  logic        [           4:0][LEAF_MAX-1:0][METRIC_W-1:0] exact_r;
+  logic        [           5:0][LEAF_MAX-1:0][   TIE_W-1:0] tie_r;
+  logic        [LEAF_CNT_W-1:0]                             count_r;
+  logic        [           7:1][LEAF_MAX-1:0]               leaf_valid_r;
+  squares_t    [  LEAF_MAX-1:0]                             squares_r;
+  logic        [           2:1][     K_W-1:0]               factor_r;
+  logic        [  LEAF_MAX-1:0][  NORM_W-1:0]               norm_r;
+  logic        [  LEAF_MAX-1:0][  PROD_W-1:0]               prod_r;
+  logic        [  LEAF_MAX-1:0][  CORR_W-1:0]               corr_r;
+  rescore_t    [           7:5][LEAF_MAX-1:0]               rescore_r;
+  logic        [  LEAF_MAX-1:0][LEAF_MAX-1:0]               before_r;
+  labels_t     [           7:6][LEAF_MAX-1:0]               labels_r;
+  rescore_t                                                 best_rescore_r;
+  labels_t     [          10:7]                             best_labels_r;
+  logic        [  LEAF_MAX-1:0][  DIFF_W-1:0]               diff_r;
+  labels_t     [  LEAF_MAX-1:0]                             differs_r;
+  bit_diff_t   [  QUARTERS-1:0]                             quarter_min_r;
+  bit_diff_t                                                bit_min_r;
+  sorted_llr_t                                              sorted_llr_r;
+  llr_rec_t                                                 packed_r;
 
   assign advance = !valid_r[LAST] || fifo_ready;
 

@@ -92,20 +92,18 @@ synth-unit:
 	$(call orfs,$(SYN_BUILD)/large-$(UNIT),$(UNIT),large) synth
 	$(call sta_check,$(SYN_BUILD)/large-$(UNIT),$(UNIT),large,synth)
 
-# Every unit in turn, each judged on its own. Missing netlists are built
-# first, SYN_JOBS at a time, and a unit whose synthesis failed is not tried
-# again.
+# Every unit judged on its own, SYN_JOBS at a time. Each check starts as soon
+# as its netlist is ready, and the verdicts are collected at the end.
 synth-units:
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(SYN_JOBS) \
-	  $(addprefix synth-part-,$(SYN_UNITS))
+	  $(addprefix synth-check-,$(SYN_UNITS))
 	@failed=""; for unit in $(SYN_UNITS); do \
-	  if [ ! -f $(SYN_BUILD)/large-$$unit/results/asap7/$$unit/base/1_2_yosys.v ]; then \
-	    echo "$$unit: synthesis failed, see $(SYN_BUILD)/large-$$unit/synth.log"; failed="$$failed $$unit"; \
-	  else \
-	    $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$$unit || failed="$$failed $$unit"; \
-	  fi; \
+	  grep -qx "result PASS" $(SYN_BUILD)/large-$$unit/synth.summary 2>/dev/null || failed="$$failed $$unit"; \
 	done; \
 	[ -z "$$failed" ] || { echo "synthesis checks failed:$$failed"; exit 1; }
+
+synth-check-%: synth-part-%
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$*
 
 # LAYOUT
 pnr:

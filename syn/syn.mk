@@ -95,6 +95,7 @@ synth-unit:
 # Every unit judged on its own, SYN_JOBS at a time. Each check starts as soon
 # as its netlist is ready, and the verdicts are collected at the end.
 synth-units:
+	@rm -f $(foreach unit,$(SYN_UNITS),$(SYN_BUILD)/large-$(unit)/synth.summary)
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(SYN_JOBS) \
 	  $(addprefix synth-check-,$(SYN_UNITS))
 	@failed=""; for unit in $(SYN_UNITS); do \

@@ -110,22 +110,41 @@ tbr_irc                                                                         
 tbr_qr                                                                              not finished
 tbr_rot   100066  13986  8       1091.6    1438.1    0.0      0.0      1091.6       pass
 tbr_disp                                                                            not finished
-tbr_srch  190554  35552  0       217.7     386.2     64.7     5.4      1071.8       pass
+tbr_srch  187727  35552  0       250.2     400.7     55.4     1.9      1138.2       pass
 tbr_llr                                                                             not finished
 tbr_egr                                                                             not finished
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
 
-The engine's worst path runs from ``i_epoch`` to ``o_load_ready``. Its worst
-register to register path, inside the expansion, holds 1072 ps at the slow
-corner. tbr_ing has the smallest margin, 26 ps on a combinational path from
-``i_s_tdata`` to ``o_desc_pop``, which sees 20% of the period once the port
-budgets are taken and has no wire load yet.
+tbr_cmd and tbr_ing were measured before tbr_ing registered its descriptor
+pop. The 26 ps of tbr_ing came from the path from ``i_s_tdata`` to
+``o_desc_pop``, which no longer exists. tbr_rot was measured on its own
+run, and tbr_srch inside a ``make synth`` run that stopped later.
 
-The runs of the units marked not finished were stopped before they ended,
-to free the machine for other runs. In the small build the reorder buffer of tbr_egr maps onto three
+The engine's worst path runs from ``i_epoch`` to ``o_load_ready``, which is
+combinational inside the engine. At the top it starts at the epoch register
+in tbr_cmd and ends in tbr_disp, so it is one of the links to watch in the
+whole-design figure. The engine's worst register to register path, inside
+the expansion, holds 1138 ps at the slow corner.
+
+tbr_llr could not be synthesized as it was. Its pipeline stages were
+declared as unpacked arrays, which Yosys infers as memories, and the flow
+refuses a memory above 4,096 bits (one of them held 6,144). The stages are
+now packed arrays, so they map to flops like every other pipeline register.
+The unit bench (``make test-llr``) passes in both builds after the change.
+
+Whole-design synthesis has not yet run to the end with this flow. Its first
+attempt stopped on tbr_llr as above. The unit parts of that attempt also
+showed the times involved on a loaded machine: the engine took 28 minutes in
+Yosys, tbr_rot about 25, and tbr_qr and the present tbr_irc were still in
+Yosys after 35 and 27 minutes when they were stopped. tbr_irc is being
+restructured, and the whole design is to be synthesized once that version is
+in place.
+
+In the small build the reorder buffer of tbr_egr maps onto three
 fakeregfile_128x64 macros, as the netlists of ``make pnr UNIT=tbr_egr`` and
-``make gate-check UNIT=tbr_egr`` show. The large-build check of the reorder
-and wait buffers is part of the unfinished runs.
+``make gate-check UNIT=tbr_egr`` show. tbr_rot in the large build has its
+wait buffer on eight macros. The large-build check of the reorder buffers
+and of the tbr_irc wait buffer is part of the unfinished runs.
 
 Layout
 ------
@@ -176,8 +195,8 @@ Not run
 -------
 
 - ``make synth`` on the whole large build, stopped as described above.
-- ``make synth-unit`` to the end for tbr_irc, tbr_qr, tbr_rot, tbr_disp,
-  tbr_llr and tbr_egr.
+- ``make synth-unit`` to the end for tbr_irc, tbr_qr, tbr_disp, tbr_llr
+  and tbr_egr, and again for tbr_cmd and tbr_ing after the pop change.
 - ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
   than tbr_cmd.
 - The synthesized netlist in a top-level test. Only the reset check of one

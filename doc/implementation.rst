@@ -135,10 +135,10 @@ The unit bench (``make test-llr``) passes in both builds after the change.
 Whole-design synthesis has not yet run to the end with this flow. Its first
 attempt stopped on tbr_llr as above. The unit parts of that attempt also
 showed the times involved on a loaded machine: the engine took 28 minutes in
-Yosys, tbr_rot about 25, and tbr_qr and the present tbr_irc were still in
-Yosys after 35 and 27 minutes when they were stopped. tbr_irc is being
-restructured, and the whole design is to be synthesized once that version is
-in place.
+Yosys, tbr_rot 35 (13 on a quieter machine), and tbr_qr and the present
+tbr_irc were still in Yosys after 35 and 27 minutes when they were stopped.
+tbr_irc is being restructured, and the whole design is to be synthesized once
+that version is in place.
 
 In the small build the reorder buffer of tbr_egr maps onto three
 fakeregfile_128x64 macros, as the netlists of ``make pnr UNIT=tbr_egr`` and

@@ -18,7 +18,7 @@ Target                 Run
 =====================  =========================================================
 ``make synth``         Large build, whole top, synthesis and timing
 ``make synth-unit``    Large build, one unit (``UNIT=tbr_srch``), same checks
-``make synth-units``   ``synth-unit`` for every unit in turn
+``make synth-units``   ``synth-unit`` for every unit, four at a time
 ``make pnr``           Small build, one unit, through detailed routing
 ``make gate-check``    Small build, one unit's netlist from X through reset
 =====================  =========================================================

@@ -49,7 +49,7 @@ endef
 # folder, and the top is synthesized with the units as black boxes. The
 # netlists are then linked by module name and timed together. The engine
 # enters as an abstract view made from its netlist, because sixteen linked
-# engine netlists would need about 14 GB in OpenROAD for one corner.
+# engine netlists would need about 12 GB in OpenROAD at one corner.
 part_netlist = $(abspath $(SYN_BUILD))/large-$(1)/results/asap7/$(1)/base/1_2_yosys.v
 TOP_RESULTS = $(abspath $(SYN_BUILD))/large/results/asap7/tbr_top/base
 ENGINE_DIR = $(SYN_BUILD)/large-tbr_srch

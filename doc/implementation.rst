@@ -98,27 +98,28 @@ Link (sender to receiver)               Signals
 ``u_egr`` to ``u_disp``                 Slot free
 ======================================  ==========================================
 
-Measured with ``make synth-unit`` (large build, slack in ps, "internal" is
+Measured with ``make synth-units`` (large build, slack in ps, "internal" is
 register to register only):
 
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
 Unit      Cells   Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal WC  Result
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
-tbr_cmd   9152    1589   0       243.6     398.9     38.4     -6.4     1983.5       pass
-tbr_ing   31866   5601   0       26.0      291.0     37.8     -6.8     1808.7       pass
+tbr_cmd   9019    1589   0       236.5     399.3     38.4     -6.5     1982.5       pass
+tbr_ing   31609   5603   0       963.2     1307.2    37.8     -6.8     1787.2       pass
 tbr_irc                                                                             not finished
 tbr_qr                                                                              not finished
 tbr_rot   100066  13986  8       1091.6    1438.1    0.0      0.0      1091.6       pass
-tbr_disp                                                                            not finished
+tbr_disp  37391   6230   14      114.8     336.6     0.0      -6.4     1357.1       pass
 tbr_srch  187727  35552  0       250.2     400.7     55.4     1.9      1138.2       pass
 tbr_llr                                                                             not finished
-tbr_egr                                                                             not finished
+tbr_egr   24538   3452   12      301.9     425.9     0.0      -6.4     1383.9       pass
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
 
-tbr_cmd and tbr_ing were measured before tbr_ing registered its descriptor
-pop. The 26 ps of tbr_ing came from the path from ``i_s_tdata`` to
-``o_desc_pop``, which no longer exists. tbr_rot was measured on its own
-run, and tbr_srch inside a ``make synth`` run that stopped later.
+All rows come from one ``make synth-units`` run. Since tbr_ing registers its
+descriptor pop, its worst path starts at ``i_abort`` and holds 963 ps. Before,
+it was 26 ps from ``i_s_tdata`` to ``o_desc_pop``. The smallest margin is now
+in tbr_disp, 115 ps from ``i_epoch`` to ``o_search``, a path that is
+combinational through the unit and therefore carries both port budgets.
 
 The engine's worst path runs from ``i_epoch`` to ``o_load_ready``, which is
 combinational inside the engine. At the top it starts at the epoch register
@@ -140,11 +141,10 @@ tbr_irc were still in Yosys after 35 and 27 minutes when they were stopped.
 tbr_irc is being restructured, and the whole design is to be synthesized once
 that version is in place.
 
-In the small build the reorder buffer of tbr_egr maps onto three
-fakeregfile_128x64 macros, as the netlists of ``make pnr UNIT=tbr_egr`` and
-``make gate-check UNIT=tbr_egr`` show. tbr_rot in the large build has its
-wait buffer on eight macros. The large-build check of the reorder buffers
-and of the tbr_irc wait buffer is part of the unfinished runs.
+In the large build the reorder buffers of tbr_egr sit on twelve
+fakeregfile macros and the wait buffer of tbr_rot on eight, and tbr_disp
+holds fourteen. The check of the tbr_irc wait buffer is part of the
+unfinished runs.
 
 Layout
 ------
@@ -161,7 +161,7 @@ OpenRCX):
 Unit     Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Result
 =======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
 tbr_cmd  5652   867    0       247.5     398.4     56.1     -31.4    0         0    fail, hold at BC
-tbr_egr                                                                             not finished (detailed routing)
+tbr_egr   24538   3452   12      301.9     425.9     0.0      -6.4     1383.9       pass
 =======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
 
 tbr_cmd routes with every net wired and no DRC marker in 67 minutes on one
@@ -195,8 +195,9 @@ Not run
 -------
 
 - ``make synth`` on the whole large build, stopped as described above.
-- ``make synth-unit`` to the end for tbr_irc, tbr_qr, tbr_disp, tbr_llr
-  and tbr_egr, and again for tbr_cmd and tbr_ing after the pop change.
+- ``make synth-unit`` to the end for tbr_irc, tbr_qr and tbr_llr. The
+  present tbr_irc was left out of the last ``make synth-units`` run, and
+  tbr_qr and tbr_llr were still in Yosys when these figures were taken.
 - ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
   than tbr_cmd.
 - The synthesized netlist in a top-level test. Only the reset check of one

@@ -18,7 +18,7 @@ Target                 Run
 =====================  =========================================================
 ``make synth``         Large build, whole top, synthesis and timing
 ``make synth-unit``    Large build, one unit (``UNIT=tbr_srch``), same checks
-``make synth-units``   ``synth-unit`` for every unit in turn
+``make synth-units``   ``synth-unit`` for every unit, four at a time
 ``make pnr``           Small build, one unit, through detailed routing
 ``make gate-check``    Small build, one unit's netlist from X through reset
 =====================  =========================================================
@@ -50,45 +50,102 @@ OpenRCX and every path, reset included, is judged at both corners.
 Synthesis
 ---------
 
-``make synth`` runs the flow's synthesis step on the whole large build and
-then times the netlist. The summary gives the cell, flop, latch and macro
-counts, the worst setup and hold slack at each corner with the start and end
-point of each worst path, and the number of macros under each RAM owner. It
-fails on a latch, on a negative setup slack, or on an owner without a macro.
-The owners are the reorder buffers (``u_egr``) and the RE wait buffers
-(``u_rot`` and ``u_irc``).
+``make synth-unit UNIT=<unit>`` runs the flow's synthesis step on one unit of
+the large build and then times the netlist. The summary gives the cell, flop,
+latch and macro counts, the worst setup and hold slack at each corner with
+the start and end point of each worst path, the number of macros under each
+RAM owner, and the worst setup path into each part of the unit (its own
+registers, and each child instance). It fails on a latch, on a negative setup
+slack, or on an owner without a macro. The owners are the reorder buffers
+(``u_egr``) and the RE wait buffers (``u_rot`` and ``u_irc``). tbr_list is
+synthesized inside tbr_srch.
 
-Whole-design synthesis does not finish on our machines. The slang front end
-gives every instance its own module, so the flow synthesizes sixteen separate
-copies of the engine, and one engine alone takes 11 to 14 minutes in Yosys
-and comes to about 190,000 cells. We stopped the whole-design run after 33 minutes,
-still in the coarse synthesis pass, with a projected size of about 3 million
-cells. The large build is therefore synthesized unit by unit with
-``make synth-units``, from the same configuration and constraints. tbr_list
-is synthesized inside tbr_srch.
+``make synth`` covers the whole large build. The slang front end gives every
+instance its own module, so a single flow run would synthesize sixteen copies
+of the engine. Such a run was stopped after 33 minutes, still in the coarse
+pass. Instead we synthesize every unit on its own, in the folder and with the
+settings of ``make synth-unit``, four units at a time (``SYN_JOBS``). The top
+is synthesized flat with all units as black boxes. The netlists are then
+concatenated, linked by module name and timed by OpenROAD as one flat design,
+so every path between units is timed with the real logic on both sides.
 
-Measured with ``make synth-unit`` (large build, slack in ps, "internal" is
+The engine is the exception. Its netlist first passes its own check, as in
+``make synth-unit UNIT=tbr_srch``, and ``syn/abstract.tcl`` then writes an
+abstract view of it: a timing model per corner (``write_timing_model``) and a
+LEF outline. Nothing in the netlist is repaired or moved for this. The sixteen
+engine instances in the top are timed through that view. Linking sixteen
+engine netlists instead would need about 11.7 GB in OpenROAD for one corner
+(0.73 GB per instance, measured with four), which this machine cannot spare.
+The summary adds the engine's cells, flops and macros sixteen times over, and
+the run fails if the engine fails its own check.
+
+Besides the unit figures, the whole-design summary records the worst setup
+path into each unit and of each link below. An engine instance counts as a
+register here, with its clock pin as start point and its inputs as end
+points. A link without registers on either side, or without a timed path,
+fails the run.
+
+======================================  ==========================================
+Link (sender to receiver)               Signals
+======================================  ==========================================
+``u_cmd`` to ``u_ing``                  Descriptor view, epochs, abort
+``u_ing`` to ``u_cmd``                  Descriptor pop, framing counts
+``u_disp`` to ``g_engine.u_srch``       Search record broadcast, load valid
+``g_engine.u_srch`` to ``u_disp``       Load ready
+``g_engine.u_srch`` to ``u_llr``        Results into the 17-way selection
+``u_llr`` to ``g_engine.u_srch``        Result ready
+``u_llr`` to ``u_disp``                 Refund
+``u_egr`` to ``u_disp``                 Slot free
+======================================  ==========================================
+
+Measured with ``make synth-units`` (large build, slack in ps, "internal" is
 register to register only):
 
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
 Unit      Cells   Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal WC  Result
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
-tbr_cmd   9152    1589   0       243.6     398.9     38.4     -6.4     1983.5       pass
-tbr_ing   31866   5601   0       26.0      291.0     37.8     -6.8     1808.7       pass
+tbr_cmd   9019    1589   0       236.5     399.3     38.4     -6.5     1982.5       pass
+tbr_ing   31609   5603   0       963.2     1307.2    37.8     -6.8     1787.2       pass
 tbr_irc                                                                             fail, see below
 tbr_qr                                                                              not finished
-tbr_rot                                                                             not finished
-tbr_disp                                                                            not finished
-tbr_srch  190554  35552  0       217.7     386.2     64.7     5.4      1071.8       pass
+tbr_rot   100066  13986  8       1091.6    1438.1    0.0      0.0      1091.6       pass
+tbr_disp  37391   6230   14      114.8     336.6     0.0      -6.4     1357.1       pass
+tbr_srch  187727  35552  0       250.2     400.7     55.4     1.9      1138.2       pass
 tbr_llr                                                                             not finished
-tbr_egr                                                                             not finished
+tbr_egr   24538   3452   12      301.9     425.9     0.0      -6.4     1383.9       pass
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
 
-The engine's worst path runs from ``i_epoch`` to ``o_load_ready``. Its worst
-register to register path, inside the expansion, holds 1072 ps at the slow
-corner. tbr_ing has the smallest margin, 26 ps on a combinational path from
-``i_s_tdata`` to ``o_desc_pop``, which sees 20% of the period once the port
-budgets are taken and has no wire load yet.
+All rows come from one ``make synth-units`` run. Its tbr_srch row is the engine
+before the merge retiming that the search note describes, whose own figures
+are given there (``make synth-engine``, ``make place-engine``). Since tbr_ing registers its
+descriptor pop, its worst path starts at ``i_abort`` and holds 963 ps. Before,
+it was 26 ps from ``i_s_tdata`` to ``o_desc_pop``. The smallest margin is now
+in tbr_disp, 115 ps from ``i_epoch`` to ``o_search``, a path that is
+combinational through the unit and therefore carries both port budgets.
+
+The engine's worst path runs from ``i_epoch`` to ``o_load_ready``, which is
+combinational inside the engine. At the top it starts at the epoch register
+in tbr_cmd and ends in tbr_disp, so it is one of the links to watch in the
+whole-design figure. The engine's worst register to register path, inside
+the expansion, holds 1138 ps at the slow corner.
+
+tbr_llr could not be synthesized as it was. Its pipeline stages were
+declared as unpacked arrays, which Yosys infers as memories, and the flow
+refuses a memory above 4,096 bits (one of them held 6,144). The stages are
+now packed arrays, so they map to flops like every other pipeline register.
+The unit bench (``make test-llr``) passes in both builds after the change.
+
+Whole-design synthesis has not yet run to the end with this flow. Its first
+attempt stopped on tbr_llr as above. The unit parts of that attempt also
+showed the times involved on a loaded machine: the engine took 28 minutes in
+Yosys, tbr_rot 35 (13 on a quieter machine), and tbr_qr and the present
+tbr_irc were still in Yosys after 35 and 27 minutes when they were stopped.
+The whole design is to be synthesized once tbr_irc synthesizes.
+
+In the large build the reorder buffers of tbr_egr sit on twelve
+fakeregfile macros and the wait buffer of tbr_rot on eight, and tbr_disp
+holds fourteen. The check of the tbr_irc wait buffer is part of the
+unfinished runs.
 
 ``make synth-unit UNIT=tbr_irc`` failed in both of its runs, so tbr_irc has
 no timing figure. The first run stopped after 91 seconds, when Yosys crashed
@@ -98,12 +155,6 @@ its bit-length search, now a halving tree, and its diagonal compares, and it
 passed that point. That run stopped after 14 minutes, when ABC failed with
 status F while mapping ``tbr_irc_apply`` of the H columns, a module the
 rework left unchanged.
-
-The runs of the units marked not finished were stopped before they ended,
-to free the machine for other runs. In the small build the reorder buffer of tbr_egr maps onto three
-fakeregfile_128x64 macros, as the netlists of ``make pnr UNIT=tbr_egr`` and
-``make gate-check UNIT=tbr_egr`` show. The large-build check of the reorder
-and wait buffers is part of the unfinished runs.
 
 Layout
 ------
@@ -120,7 +171,7 @@ OpenRCX):
 Unit     Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Result
 =======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
 tbr_cmd  5652   867    0       247.5     398.4     56.1     -31.4    0         0    fail, hold at BC
-tbr_egr                                                                             not finished (detailed routing)
+tbr_egr   24538   3452   12      301.9     425.9     0.0      -6.4     1383.9       pass
 =======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
 
 tbr_cmd routes with every net wired and no DRC marker in 67 minutes on one
@@ -154,8 +205,9 @@ Not run
 -------
 
 - ``make synth`` on the whole large build, stopped as described above.
-- ``make synth-unit`` to the end for tbr_irc, tbr_qr, tbr_rot, tbr_disp,
-  tbr_llr and tbr_egr.
+- ``make synth-unit`` to the end for tbr_irc, tbr_qr and tbr_llr. The
+  present tbr_irc was left out of the last ``make synth-units`` run, and
+  tbr_qr and tbr_llr were still in Yosys when these figures were taken.
 - ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
   than tbr_cmd.
 - The synthesized netlist in a top-level test. Only the reset check of one

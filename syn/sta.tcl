@@ -5,7 +5,11 @@ set summary_file $::env(TBR_SUMMARY)
 set failures {}
 
 if { $stage == "synth" } {
-  load_design 1_synth.odb 1_synth.sdc
+  if { [env_var_exists_and_non_empty TBR_NETLIST] } {
+    load_design $::env(TBR_NETLIST) 1_2_yosys.sdc
+  } else {
+    load_design 1_synth.odb 1_synth.sdc
+  }
 
   # The reset net has no buffer tree before placement, so its slew would
   # swamp every path. Reset timing is signed off after routing instead.
@@ -27,12 +31,34 @@ proc record { key value } {
   lappend lines "$key $value"
 }
 
+# BLOCKS
+# A block that enters as an abstract view brings the figures of its own run.
+set block_figures [dict create]
+foreach entry [env_var_or_empty TBR_BLOCK_SUMMARIES] {
+  lassign [split $entry =] name file
+  set handle [open $file]
+  set figures [dict create]
+  foreach line [split [read $handle] "\n"] {
+    if { [llength $line] == 2 } {
+      dict set figures {*}$line
+    }
+  }
+  close $handle
+  dict set block_figures $name $figures
+  if { [dict get $figures result] != "PASS" } {
+    lappend failures "block $name fails its own check"
+  }
+}
+
 # CELLS, FLOPS AND MACROS
 set cells 0
 set macros {}
+set block_insts [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if { [string match fakeregfile* [$master getName]] } {
+  if { [dict exists $block_figures [$master getName]] } {
+    dict lappend block_insts [$master getName] [$inst getName]
+  } elseif { [string match fakeregfile* [$master getName]] } {
     lappend macros [$inst getName]
   } elseif { [$master getType] == "CORE" || [string match CORE_TIE* [$master getType]] } {
     incr cells
@@ -40,10 +66,20 @@ foreach inst [$block getInsts] {
 }
 set flops [llength [all_registers -edge_triggered -cells]]
 set latches [llength [all_registers -level_sensitive -cells]]
+set macro_count [llength $macros]
+dict for {name insts} $block_insts {
+  set figures [dict get $block_figures $name]
+  set count [llength $insts]
+  record "block_instances $name" $count
+  incr cells [expr {$count * [dict get $figures cells]}]
+  incr flops [expr {$count * [dict get $figures flops]}]
+  incr latches [expr {$count * [dict get $figures latches]}]
+  incr macro_count [expr {$count * [dict get $figures macros]}]
+}
 record cells $cells
 record flops $flops
 record latches $latches
-record macros [llength $macros]
+record macros $macro_count
 if { $latches != 0 } {
   lappend failures "$latches latches"
 }
@@ -93,6 +129,81 @@ foreach corner $::env(CORNERS) {
   record "internal_setup_slack $corner" [format %.1f [get_property $worst slack]]
   record "internal_setup_from $corner" [get_full_name [get_property $worst startpoint]]
   record "internal_setup_to $corner" [get_full_name [get_property $worst endpoint]]
+}
+
+# WORST PATH PER PART
+# Register pins are grouped by the first instance in their name, with indices
+# dropped, so the sixteen engines share one group. Registers of the top
+# module itself form a group of their own.
+proc group_by_part { pins } {
+  global block_names
+  set groups [dict create]
+  foreach pin $pins {
+    set name [get_full_name $pin]
+    set name [string range $name 0 [expr {[string last / $name] - 1}]]
+    set slash [string first / $name]
+    if { $slash < 0 && [lsearch -exact $block_names $name] >= 0 } {
+      regsub -all {\[[0-9]+\]} $name {} part
+    } elseif { $slash < 0 } {
+      set part $::env(DESIGN_NAME)
+    } else {
+      regsub -all {\[[0-9]+\]} [string range $name 0 [expr {$slash - 1}]] {} part
+    }
+    dict lappend groups $part $pin
+  }
+  return $groups
+}
+
+proc record_worst { kind label args } {
+  set ends [find_timing_paths -corner WC -path_delay max -group_path_count 1 \
+              -endpoint_path_count 1 -sort_by_slack {*}$args]
+  if { [llength $ends] == 0 } {
+    return 0
+  }
+  set worst [lindex $ends 0]
+  record "${kind}_slack $label WC" [format %.1f [get_property $worst slack]]
+  record "${kind}_from $label WC" [get_full_name [get_property $worst startpoint]]
+  record "${kind}_to $label WC" [get_full_name [get_property $worst endpoint]]
+  return 1
+}
+
+# The pins of a block instance stand for its registers.
+set block_names [concat {*}[dict values $block_insts]]
+set block_starts {}
+set block_ends {}
+dict for {name insts} $block_insts {
+  foreach inst $insts {
+    foreach pin [get_pins -of_objects [get_cells $inst]] {
+      if { [get_property $pin direction] != "input" } {
+        continue
+      } elseif { [get_property $pin is_clock] } {
+        lappend block_starts $pin
+      } else {
+        lappend block_ends $pin
+      }
+    }
+  }
+}
+
+set part_ends [group_by_part [concat [all_registers -data_pins] $block_ends]]
+foreach part [lsort [dict keys $part_ends]] {
+  record_worst part_setup $part -to [dict get $part_ends $part]
+}
+
+# PATHS BETWEEN UNITS
+# Each link names a sending and a receiving part. A link without registers on
+# either side, or without a timed path, fails the run.
+if { [llength [env_var_or_empty TBR_LINKS]] > 0 } {
+  set part_starts [group_by_part [concat [all_registers -clock_pins] $block_starts]]
+}
+foreach link [env_var_or_empty TBR_LINKS] {
+  lassign [split $link :] from to
+  if { ![dict exists $part_starts $from] || ![dict exists $part_ends $to] } {
+    lappend failures "no registers for link $link"
+  } elseif { ![record_worst link_setup $link -from [dict get $part_starts $from] \
+                 -to [dict get $part_ends $to]] } {
+    lappend failures "no path for link $link"
+  }
 }
 
 report_checks -corner WC -path_delay max -format full_clock_expanded \

@@ -3,8 +3,10 @@ IVERILOG ?= iverilog
 VVP ?= vvp
 SYN_BUILD := $(BUILD)/syn
 SYN_CORES ?= 3
+SYN_JOBS ?= 4
 UNIT ?= tbr_egr
-SYN_UNITS := tbr_cmd tbr_ing tbr_irc tbr_qr tbr_rot tbr_disp tbr_srch tbr_llr tbr_egr
+# Largest first, so the parallel parts of a whole-design run end together
+SYN_UNITS := tbr_srch tbr_irc tbr_qr tbr_rot tbr_llr tbr_disp tbr_egr tbr_ing tbr_cmd
 
 # RAM wrappers that must land on fakeregfile macros, per synthesized top
 MACRO_OWNERS_tbr_top := u_egr u_rot*u_wait u_irc*u_wait
@@ -12,7 +14,11 @@ MACRO_OWNERS_tbr_egr := g_carrier
 MACRO_OWNERS_tbr_rot := u_wait
 MACRO_OWNERS_tbr_irc := u_wait
 
-.PHONY: synth synth-unit synth-units pnr gate-check
+# Unit pairs, sender first, whose worst path the whole-design summary records
+LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_disp:g_engine.u_srch g_engine.u_srch:u_disp \
+  g_engine.u_srch:u_llr u_llr:g_engine.u_srch u_llr:u_disp u_egr:u_disp
+
+.PHONY: synth synth-engine-abstract synth-top-shell synth-unit synth-units pnr gate-check
 
 # STOCK FLOW
 # Arguments: work folder, top module, build. Our own make flags are dropped,
@@ -22,13 +28,16 @@ orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk TBR_ROOT=$(CURDIR) \
   WORK_HOME=$(abspath $(1)) DESIGN_NAME=$(2) TBR_BUILD=$(3) NUM_CORES=$(SYN_CORES)
 
-# Arguments: work folder, top module, build, stage. The summary is removed
-# first, so a run that stops early leaves no verdict behind.
+# Arguments: work folder, top module, build, stage, and for a linked design
+# the netlist to time instead of the flow's database and the views of its
+# blocks. The summary is removed first, so a run that stops early leaves no
+# verdict behind.
 define sta_check
 	rm -f $(1)/$(4).summary
 	$(call orfs,$(1),$(2),$(3)) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
 	  RUN_LOG_NAME_STEM=sta_$(4) TBR_STAGE=$(4) TBR_SUMMARY=$(abspath $(1))/$(4).summary \
-	  TBR_MACRO_OWNERS="$(MACRO_OWNERS_$(2))" > $(1)/sta_$(4).log 2>&1 || true
+	  TBR_NETLIST=$(5) TBR_MACRO_OWNERS="$(MACRO_OWNERS_$(2))" TBR_LINKS="$(LINKS_$(2))" $(6) \
+	  > $(1)/sta_$(4).log 2>&1 || true
 	@echo "$(2) $(3) build, $(4):"
 	@cat $(1)/$(4).summary 2>/dev/null || \
 	  { echo "no timing summary, see $(1)/sta_$(4).log"; exit 1; }
@@ -36,10 +45,46 @@ define sta_check
 endef
 
 # FULL-SIZE SYNTHESIS
+# Every unit is synthesized on its own, as by synth-unit and in the same
+# folder, and the top is synthesized with the units as black boxes. The
+# netlists are then linked by module name and timed together. The engine
+# enters as an abstract view made from its netlist, because sixteen linked
+# engine netlists would need about 12 GB in OpenROAD at one corner.
+part_netlist = $(abspath $(SYN_BUILD))/large-$(1)/results/asap7/$(1)/base/1_2_yosys.v
+TOP_RESULTS = $(abspath $(SYN_BUILD))/large/results/asap7/tbr_top/base
+ENGINE_DIR = $(SYN_BUILD)/large-tbr_srch
+ABSTRACT_DIR = $(abspath $(ENGINE_DIR))/abstract
+LINKED_UNITS := $(filter-out tbr_srch,$(SYN_UNITS))
+ENGINE_VIEWS = TBR_BLOCK_LEFS=$(ABSTRACT_DIR)/tbr_srch.lef \
+  TBR_BLOCK_LIBS_WC=$(ABSTRACT_DIR)/tbr_srch_WC.lib TBR_BLOCK_LIBS_BC=$(ABSTRACT_DIR)/tbr_srch_BC.lib \
+  TBR_BLOCK_SUMMARIES=tbr_srch=$(abspath $(ENGINE_DIR))/synth.summary
+
 synth:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SYN_JOBS) \
+	  synth-engine-abstract $(addprefix synth-part-,$(LINKED_UNITS)) synth-top-shell
+	cat $(TOP_RESULTS)/1_2_yosys.v $(foreach unit,$(LINKED_UNITS),$(call part_netlist,$(unit))) \
+	  > $(TOP_RESULTS)/1_2_linked.v
+	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth,1_2_linked.v,$(ENGINE_VIEWS))
+
+synth-part-%:
+	@mkdir -p $(SYN_BUILD)/large-$*
+	$(call orfs,$(SYN_BUILD)/large-$*,$*,large) $(call part_netlist,$*) \
+	  > $(SYN_BUILD)/large-$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/large-$*/synth.log; exit 1; }
+
+# The engine's own timing check comes first, then its views
+synth-engine-abstract:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=tbr_srch
+	@mkdir -p $(ABSTRACT_DIR)
+	$(call orfs,$(ENGINE_DIR),tbr_srch,large) run RUN_SCRIPT=$(CURDIR)/syn/abstract.tcl \
+	  RUN_LOG_NAME_STEM=abstract TBR_ABSTRACT_DIR=$(ABSTRACT_DIR) > $(ENGINE_DIR)/abstract.log 2>&1 || \
+	  { tail -20 $(ENGINE_DIR)/abstract.log; exit 1; }
+
+# Flat, because the flow cannot weigh a black box when it keeps hierarchy
+synth-top-shell:
 	@mkdir -p $(SYN_BUILD)/large
-	$(call orfs,$(SYN_BUILD)/large,tbr_top,large) synth
-	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth)
+	$(call orfs,$(SYN_BUILD)/large,tbr_top,large) SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(SYN_UNITS)" \
+	  $(TOP_RESULTS)/1_2_yosys.v > $(SYN_BUILD)/large/synth.log 2>&1 || \
+	  { tail -20 $(SYN_BUILD)/large/synth.log; exit 1; }
 
 # One unit of the large build, for when the whole top does not fit
 synth-unit:
@@ -47,12 +92,19 @@ synth-unit:
 	$(call orfs,$(SYN_BUILD)/large-$(UNIT),$(UNIT),large) synth
 	$(call sta_check,$(SYN_BUILD)/large-$(UNIT),$(UNIT),large,synth)
 
-# Every unit in turn, each judged on its own
+# Every unit judged on its own, SYN_JOBS at a time. Each check starts as soon
+# as its netlist is ready, and the verdicts are collected at the end.
 synth-units:
+	@rm -f $(foreach unit,$(SYN_UNITS),$(SYN_BUILD)/large-$(unit)/synth.summary)
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(SYN_JOBS) \
+	  $(addprefix synth-check-,$(SYN_UNITS))
 	@failed=""; for unit in $(SYN_UNITS); do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	  grep -qx "result PASS" $(SYN_BUILD)/large-$$unit/synth.summary 2>/dev/null || failed="$$failed $$unit"; \
 	done; \
 	[ -z "$$failed" ] || { echo "synthesis checks failed:$$failed"; exit 1; }
+
+synth-check-%: synth-part-%
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$*
 
 # LAYOUT
 pnr:

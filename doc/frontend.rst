@@ -71,9 +71,10 @@ Each carrier has an 8-entry queue, oldest first, shown whole to tbr_ing as
 ``desc_view_t``. tbr_ing claims entry 0 in the cycle a header takes it and
 pops it with ``i_desc_pop`` one cycle later, at most once a cycle per carrier.
 The pop is registered for timing. From the claiming cycle on, the full rule
-and the ``QUEUE`` register no longer count the entry, although the view still
-shows it for one cycle. tbr_ing never reads the view of a carrier in the cycle
-of its pop. A queued descriptor is visible from the cycle after its push
+and the ``QUEUE`` register no longer count the entry. The view still shows it
+for one cycle, so tbr_ing takes the claimed entry off its own copy of the
+view in the cycle of the pop, and a header that follows at once looks up the
+queue as it stands after the claim. A queued descriptor is visible from the cycle after its push
 completes. The ``QUEUE`` register counts the entries.
 
 The job index of entry 0 is the parity of the number of entries popped from

@@ -179,6 +179,24 @@ module tbr_ing
   assign live_exp    = i_s_tdata[11:8];
   assign live_sigma2 = i_s_tdata[63:32];
 
+  // QUEUE VIEW
+  // The registered pop reaches tbr_cmd a cycle after the claim, so the claimed
+  // entry is taken off the view here for that cycle.
+  desc_view_t [NUM_CARRIERS-1:0] view;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      view[c] = i_desc_view[c];
+      if (pop_r[c]) begin
+        view[c].valid = i_desc_view[c].valid >> 1;
+        view[c].job   = !i_desc_view[c].job;
+        for (int i = 0; i < DESC_DEPTH - 1; i++) begin
+          view[c].entry[i] = i_desc_view[c].entry[i+1];
+        end
+      end
+    end
+  end
+
   // CARRIER LOOKUPS
   always_comb begin
     live_valid = '0;
@@ -195,14 +213,14 @@ module tbr_ing
     hdr_abort = 1'b0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       if (live_car == CAR_IDX_W'(c)) begin
-        live_valid = i_desc_view[c].valid;
-        live_entry = i_desc_view[c].entry;
+        live_valid = view[c].valid;
+        live_entry = view[c].entry;
         live_abort = i_abort[c];
         live_epoch = i_epoch[c];
       end
       if (step_car == CAR_IDX_W'(c)) begin
-        step_job       = i_desc_view[c].job;
-        step_entry     = i_desc_view[c].entry[0];
+        step_job       = view[c].job;
+        step_entry     = view[c].entry[0];
         step_built     = 1'b1;
         step_onehot[c] = 1'b1;
       end
@@ -541,9 +559,6 @@ module tbr_ing
   assign o_block_framing_inc = block_r;
   assign o_abort_done        = abort_done_r;
 
-  // The pop reaches tbr_cmd one cycle after the match, so the view of that
-  // carrier is one entry stale for a cycle. No header step can read it then,
-  // because a pop always leads to an open symbol or a close-out.
   assign o_desc_pop          = pop_r;
 
   // GROUP RECORD
@@ -622,11 +637,7 @@ module tbr_ing
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_assert
     a_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pop_nxt[c] |-> i_desc_view[c].valid[0] && !i_abort[c]);
-
-    a_view_settled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pop_r[c] && step_go && step_car == CAR_IDX_W'(c) |-> step_drop);
+      pop_nxt[c] |-> view[c].valid[0] && !i_abort[c]);
   end
 `endif
 

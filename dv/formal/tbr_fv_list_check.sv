@@ -138,9 +138,30 @@ module tbr_fv_list_check
     )));
   endfunction
 
+  // The merge drops its least record, which is the selected head only when that head is
+  // strictly least of its merge, because equal keys may leave either record first. Passes
+  // where it is not are left unchecked. The search selects the least head except in greedy
+  // completion, which takes E1 while A is no longer read.
+  function automatic logic head_least(cand_t [LIST_AB-1:0] list, cand_t first, cand_t second,
+                                      logic from_e);
+    cand_t [A_IN-1:0] merge_in;
+    cand_t            head;
+    logic             ok;
+    merge_in = {second, first, list};
+    head = from_e ? first : list[0];
+    ok = !head.absent;
+    for (int k = 0; k < A_IN; k++) begin
+      if (k != (from_e ? LIST_AB : 0) && !merge_in[k].absent &&
+          cand_key(merge_in[k]) <= cand_key(head)) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
   // MERGE INPUTS
-  // Rebuilt from the stage 1 lists: the selected head is removed, E is split even to A and
-  // odd to B, and its records hold the parent's exact metric plus their increment.
+  // Rebuilt from the stage 1 lists: the selected head is removed, E1 and E3 go to A and E2
+  // and E4 to B, and new records hold the parent's exact metric plus their increment.
   cand_t [ LIST_E-1:0] e_rec;
   node_t [ LIST_E-1:0] e_leaf_rec;
   cand_t [   A_IN-1:0] a_src;
@@ -187,6 +208,24 @@ module tbr_fv_list_check
     end
   end
 
+  // HEAD SELECTION
+  logic a_least;
+  logic b_least;
+
+  always_comb begin
+    a_least = 1'b1;
+    b_least = 1'b1;
+    if (!i_s1_clear && i_s1_sel == SEL_A) begin
+      a_least = head_least(s1_a_r, e_rec[0], e_rec[2], 1'b0);
+    end
+    if (!i_s1_clear && i_s1_sel == SEL_E) begin
+      a_least = head_least(s1_a_r, e_rec[0], e_rec[2], 1'b1);
+    end
+    if (!i_s1_clear && i_s1_sel == SEL_B) begin
+      b_least = head_least(s1_b_r, e_rec[1], e_rec[3], 1'b0);
+    end
+  end
+
   // ONE LOOP LATER
   // A reset anywhere in the loop, a finish in stage 3 or a drop in stage 4 empties the pass.
   cand_t [LOOP-1:0][   A_IN-1:0] a_src_r;
@@ -194,18 +233,24 @@ module tbr_fv_list_check
   node_t [LOOP-1:0][LEAF_IN-1:0] leaf_src_r;
   logic  [LOOP-1:0]              clean_r;
   logic  [LOOP-1:0]              leaf_clean_r;
+  logic  [LOOP-1:0]              a_least_r;
+  logic  [LOOP-1:0]              b_least_r;
 
   always_ff @(posedge i_clk) begin
     a_src_r[0]      <= a_src;
     b_src_r[0]      <= b_src;
     leaf_src_r[0]   <= leaf_src;
     clean_r[0]      <= i_rst_n;
+    a_least_r[0]    <= a_least;
+    b_least_r[0]    <= b_least;
     leaf_clean_r[0] <= i_rst_n;
     for (int stage = 1; stage < LOOP; stage++) begin
       a_src_r[stage] <= a_src_r[stage-1];
       b_src_r[stage] <= b_src_r[stage-1];
       leaf_src_r[stage] <= leaf_src_r[stage-1];
       clean_r[stage] <= clean_r[stage-1] && i_rst_n;
+      a_least_r[stage] <= a_least_r[stage-1];
+      b_least_r[stage] <= b_least_r[stage-1];
       leaf_clean_r[stage] <= leaf_clean_r[stage-1] && i_rst_n &&
           !(stage == 2 && i_s3_fin) && !(stage == 3 && i_s4_drop);
     end
@@ -226,8 +271,10 @@ module tbr_fv_list_check
   logic leaf_ok;
   logic sorted_ok;
 
-  assign a_ok = !clean_r[LOOP-1] || cand_kept(a_src_r[LOOP-1], s1_a_r, pos_r);
-  assign b_ok = !clean_r[LOOP-1] || cand_kept(b_src_r[LOOP-1], s1_b_r, pos_r);
+  assign a_ok = !clean_r[LOOP-1] || !a_least_r[LOOP-1] ||
+      cand_kept(a_src_r[LOOP-1], s1_a_r, pos_r);
+  assign b_ok = !clean_r[LOOP-1] || !b_least_r[LOOP-1] ||
+      cand_kept(b_src_r[LOOP-1], s1_b_r, pos_r);
   assign leaf_ok = !leaf_clean_r[LOOP-1] || node_kept(leaf_src_r[LOOP-1], s1_leaf_r, pos_r);
   assign sorted_ok = list_ordered(
       s1_a_r

@@ -513,13 +513,45 @@ module tbr_fv_tb;
   logic [  LIST_W-1:0]             list_length;
   logic [  LIST_E-1:0][CAND_W-1:0] list_child;
   int                              list_evictions = 0;
+  int                              list_heads = 0;
+
+  // Heads are selected only where they are strictly least of their merge, as the search does,
+  // so that every pass is checked.
+  function automatic logic list_head_least(cand_t [LIST_AB-1:0] list, cand_t first,
+                                           cand_t second, logic from_e);
+    cand_t head;
+    cand_t other[LIST_AB+1];
+    head = from_e ? first : list[0];
+    for (int k = 0; k < LIST_AB; k++) begin
+      other[k] = (from_e || k > 0) ? list[k] : first;
+    end
+    other[LIST_AB] = second;
+    if (head.absent) return 1'b0;
+    foreach (other[k]) begin
+      if (!other[k].absent && {other[k].approx, other[k].tie} <= {head.approx, head.tie}) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   always @(negedge clk) begin
-    cand_t       rec;
-    logic  [4:0] approx;
-    logic  [1:0] iter;
+    cand_t              rec;
+    cand_t [LIST_E-1:0] e_new;
+    logic  [       4:0] approx;
+    logic  [       1:0] iter;
     list_sel = 2'($urandom);
     list_clear = ($urandom_range(39) == 0);
+    for (int idx = 0; idx < LIST_E; idx++) begin
+      e_new[idx] = u_list.u_list.s1_e_r[idx];
+      e_new[idx].absent = e_new[idx].absent || u_list.u_list.s1_e_leaves_r;
+    end
+    if (!list_clear && list_sel != 2'd0 && !list_head_least(
+        (list_sel == 2'd2) ? u_list.u_list.g_ab[1].s1_r : u_list.u_list.g_ab[0].s1_r,
+        (list_sel == 2'd2) ? e_new[1] : e_new[0], (list_sel == 2'd2) ? e_new[3] : e_new[2],
+        list_sel == 2'd3)) begin
+      list_sel = 2'd0;
+    end
     list_fin = ($urandom_range(29) == 0);
     list_write = ($urandom_range(4) != 0);
     list_leaves = ($urandom_range(3) == 0);
@@ -544,8 +576,12 @@ module tbr_fv_tb;
 
   always @(posedge clk) begin
     if (rst_n && u_list.u_list.u_fv_list.clean_r[3] &&
-        !u_list.u_list.s1_a_r[LIST_AB-1].absent && !u_list.u_list.u_fv_list.a_src_r[3][LIST_AB+1].absent) begin
+        !u_list.u_list.g_ab[0].s1_r[LIST_AB-1].absent &&
+        !u_list.u_list.u_fv_list.a_src_r[3][LIST_AB+1].absent) begin
       list_evictions <= list_evictions + 1;
+    end
+    if (rst_n && !list_clear && list_sel != 2'd0) begin
+      list_heads <= list_heads + 1;
     end
   end
 
@@ -605,6 +641,15 @@ module tbr_fv_tb;
       if ($urandom_range(1999) == 0) srch_epoch[0] <= srch_epoch[0] + 1'b1;
       if (u_srch.pop) srch_pops <= srch_pops + 1;
       if (u_srch.pop && u_srch.result.tag.sc == u_srch.pick_r) srch_tracked <= srch_tracked + 1;
+    end
+  end
+
+  // The list checker skips a pass whose head is not least of its merge. Outside greedy
+  // completion the engine must not select such a head, or the skip would hide a loss.
+  always @(negedge clk) begin
+    if (rst_n && u_srch.u_srch.ctl1_r.mode != 2'd1) begin
+      a_srch_head_least :
+      assert (u_srch.u_srch.u_list.u_fv_list.a_least && u_srch.u_srch.u_list.u_fv_list.b_least);
     end
   end
 
@@ -732,12 +777,13 @@ module tbr_fv_tb;
     $display("late grants %0d, slot reuses %0d, engine loads %0d, output stalls %0d", llr_grants,
              pool_reuse, disp_loads, egr_stalls);
     $display("saturated counter holds %0d, clears %0d", cmd_sat_holds, cmd_sat_clears);
-    $display("list evictions %0d, engine pops %0d, tracked engine pops %0d", list_evictions,
-             srch_pops, srch_tracked);
+    $display("list evictions %0d, heads removed %0d, engine pops %0d, tracked engine pops %0d",
+             list_evictions, list_heads, srch_pops, srch_tracked);
     $display("tracked egress pops %0d", flow_checked);
     if (fifo_pops == 0 || cmd_pops == 0 || ing_pops == 0 || llr_grants == 0 || pool_reuse == 0 ||
         disp_loads == 0 || egr_stalls == 0 || cmd_sat_holds == 0 || cmd_sat_clears == 0 ||
-        list_evictions == 0 || srch_pops == 0 || srch_tracked == 0 || flow_checked == 0) begin
+        list_evictions == 0 || list_heads == 0 || srch_pops == 0 || srch_tracked == 0 ||
+        flow_checked == 0) begin
       $display("TEST FAILED: a property was never exercised");
       $fatal(1);
     end

@@ -69,11 +69,17 @@ Results
 Times are wall-clock seconds of one ``make formal`` run with three jobs on a
 shared 8-core machine under heavy load from other work. That run took 1,859
 seconds, 1,800 of them in two proofs that reached their time-out: the small
-engine proof at 24 cycles, since cut to 20 cycles and re-run alone (the time
-shown), and the large leaf merge, since taken out. The proofs now in ``make
-formal`` used 1,365 CPU seconds in all, about 11 minutes on two cores when
-the longest ones run first. Depths are in clock cycles. tbr_fifo is proved at
-DEPTH 4 and 3 with 4-bit data.
+engine proof at 24 cycles, since cut to 20 cycles, and the large leaf merge,
+since taken out. The proofs now in ``make formal`` used 1,365 CPU seconds in
+all, about 11 minutes on two cores when the longest ones run first. Depths are
+in clock cycles. tbr_fifo is proved at DEPTH 4 and 3 with 4-bit data.
+
+The list unit was retimed after that run, so we ran the list, expansion and
+engine proofs again on the retimed engine, and their rows give the times of
+those runs (two subsets of ``make formal`` with ``FORMAL_PROOFS``, three and two
+jobs, on the same shared machine). The large leaf merge was not run again. We
+also ran the tbr_ing proof again, which now fails (below). The other rows are
+from the full run.
 
 .. list-table::
    :header-rows: 1
@@ -113,8 +119,8 @@ DEPTH 4 and 3 with 4-bit data.
      - ``a_ing_ready``: TREADY returns within 24 cycles. ``a_ing_pop_valid``: a descriptor is popped only when one is queued
      - abc bmc3
      - bounded, 40 cycles, num_re of 1
-     - pass
-     - 61
+     - fail at cycle 7
+     - 13
    * - tbr_llr, small
      - ``a_llr_fair``: a waiting requester is granted within NUM_ENGINES + 1 advancing cycles. ``a_llr_one_grant``, ``a_llr_grant_request``
      - abc pdr
@@ -174,37 +180,37 @@ DEPTH 4 and 3 with 4-bit data.
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 5)
      - pass
-     - 40
+     - 75
    * - tbr_list, small
      - ``a_list_b_kept``: the same for B
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 5)
      - pass
-     - 36
+     - 61
    * - tbr_list, small
      - ``a_list_leaf_kept``: the same for the leaf merge (8 + 4 into 8)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 5)
      - pass
-     - 92
+     - 72
    * - tbr_list, large
      - ``a_list_sorted``
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 5)
      - pass
-     - 234
+     - 138
    * - tbr_list, large
      - ``a_list_a_kept`` (10 + 2 into 10)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 5)
      - pass
-     - 550
+     - 412
    * - tbr_list, large
      - ``a_list_b_kept``
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 5)
      - pass
-     - 445
+     - 265
    * - tbr_list, large
      - ``a_list_leaf_kept`` (16 + 4 into 16)
      - smtbmc bitwuzla
@@ -222,25 +228,25 @@ DEPTH 4 and 3 with 4-bit data.
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 2)
      - pass
-     - 4
+     - 2
    * - tbr_srch, small
      - ``a_srch_bound``: a thread expands at most cap + levels times. ``a_srch_predecision``: the pre-decided node is the least head of A, B and E. ``a_srch_fresh_start``: no stale job starts. ``a_srch_loaded_once``, ``a_srch_result_once``: a result belongs to a loaded job and leaves once
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - pass
-     - 203
+     - 258
    * - tbr_srch, large
      - as above
      - smtbmc bitwuzla
      - bounded, 16 cycles
      - pass
-     - 95
+     - 80
    * - tbr_srch, small
      - ``c_srch_predecided``, ``c_srch_tracked``: a pre-decision from list A, and the tracked job's result leaving, are reached
      - smtbmc bitwuzla
      - cover, 40 cycles
      - pass
-     - 74
+     - 55
    * - tbr_disp with tbr_egr, small
      - ``a_flow_order``, ``a_flow_once``: every RE leaves the reorder buffer once and in dispatch order. ``a_flow_slot``: no reorder slot is held twice
      - smtbmc bitwuzla
@@ -276,6 +282,18 @@ each E record with its own saturating add and the kept record must match it
 bit for bit. ``a_expand_grows`` shows the same for the approximate metric on
 the real tbr_srch_expand.
 
+The A and B merge inputs are the whole list and its two new entries, less the
+selected head. The merge itself drops its least record after the last level,
+and that is the selected head only when the head sorts strictly before every
+other record of its merge. The checker therefore checks a pass of A or B only
+when its head was strictly least, and the pass is skipped otherwise. The
+search selects such a head in normal operation. In greedy completion it takes
+E1 whatever A holds, so the A merge drops its least record in place of E1,
+which is harmless because A is not read again in that mode. The SVA bench
+checks the engine for this: outside greedy completion every head it selects
+must be strictly least (``a_srch_head_least``). In the list harness the bench
+selects only such heads, so every pass is checked there.
+
 What the proofs leave out
 -------------------------
 
@@ -304,6 +322,15 @@ The proofs are partial, and we rely on simulation for the rest:
   short window only, and we ran no cover in the large build. Deeper runs did
   not finish in our time budget (the small build took 16 minutes to reach 18
   cycles on the shared machine).
+- The tbr_ing proof fails. ``a_ing_pop_valid`` is violated at cycle 7 after
+  reset, with one descriptor queued: a header claims it, and a second header
+  for the same symbol arrives in the next cycle, while the registered pop has
+  not yet reached the queue. The second header still sees the claimed entry,
+  closes out the first symbol and pops again from an empty queue. The same
+  fault stops ``make test-formal-sva`` on the RTL assertion ``a_pop_valid``
+  of tbr_ing in all three seeds, near cycle 930 with seed 2. With that
+  assertion and ``a_ing_pop_valid`` taken out of a scratch copy, the bench
+  passes all three seeds.
 - The tbr_ing progress proof is still bounded to 40 cycles after reset and
   covers descriptors of one RE only. Two attempts at an unbounded proof
   failed: abc pdr had not converged after 20 minutes (frame 27), and

@@ -19,7 +19,7 @@ carrier per OFDM symbol over APB4. Everything runs on one 368.64 MHz clock.
 |---|---|
 | tbr_cmd | APB4 registers, descriptor checks, 8-entry queue per carrier, counters, interrupt, abort |
 | tbr_ing | Input parsing against the descriptor, framing errors, erasure, block exponent, saturation flags |
-| tbr_irc | Cholesky of the noise covariance and whitening of H and y (irc=1) |
+| tbr_irc | Block-floating factor of the noise covariance and whitening of H and y (irc=1) |
 | tbr_qr | Sorted MMSE QR of [H; sigma I] on a pipelined CORDIC Givens array, one group per 8 cycles |
 | tbr_rot | y-hat = G y with 8 complex MACs a cycle, double-buffered group store |
 | tbr_disp | Per-carrier RE queues, deterministic expansion pool, engine loading, reorder slots |
@@ -33,8 +33,8 @@ carrier per OFDM symbol over APB4. Everything runs on one 368.64 MHz clock.
 - 1 to 4 layers over 2 to 4 receive antennas, QPSK to 1024-QAM (TS 38.211 Gray mapping), two carriers
 - Descriptor checks with reject codes, an 8-entry queue per carrier, and headers matched to descriptors by symbol
 - Framing errors handled without a hang: short symbols closed out with erased REs, excess beats dropped, and a header beat always starting a new packet
-- Noise whitening from a per-group covariance (irc=1) with a diagonal-loading floor
-- Sorted MMSE QR with a sigma squared floor and rank flags
+- Noise whitening from a per-group covariance (irc=1) with a block-floating scale and a loading floor, for interferers up to 40 dB above the noise
+- Sorted MMSE QR with a sigma squared floor, and rank flags that judge each diagonal against the noise and the column's own energy
 - Deterministic expansion pool, so every cap and LLR depends on the carrier's own data only
 - LLRs in subcarrier order per carrier, tagged with carrier, symbol and subcarrier, under any output backpressure
 - Per-carrier abort that leaves the other carrier bit-identical
@@ -57,7 +57,7 @@ carrier per OFDM symbol over APB4. Everything runs on one 368.64 MHz clock.
 | `doc/` | `interface.rst` (ports, registers, streams), `design.rst` with one note per unit, `design_review.rst`, `testplan.rst`, `verification.rst`, `implementation.rst` |
 | `dv/model/` | Bit-accurate C reference model with its DPI entry points |
 | `dv/tb/` | Top-level testbench, tests and stimulus generator |
-| `dv/qr/`, `dv/srch/`, `dv/llr/` | Unit testbenches |
+| `dv/qr/`, `dv/irc/`, `dv/srch/`, `dv/llr/` | Unit testbenches |
 | `dv/accuracy/` | Floating-point references, accuracy runs and the py3gpp check |
 | `dv/formal/`, `dv/coverage/`, `dv/mutants/` | Proofs, coverage, mutant table and scripts |
 | `dv/tests/cases/` | Test list and known issues |

@@ -95,45 +95,58 @@ the mutant builds and repeated runs cheap.
 ## Measured results
 
 Figures measured in this repository, each with the make target that ran it.
-Targets are the specification's.
+Targets are the specification's. The line-rate rows of `make test-long` ran
+one test at a time, before the whitening rework and the engine retiming were
+merged. Both leave the LLRs bit for bit as they were, but the latencies of
+those rows were not measured again after the merge.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Input rate, large build, both carriers, group 4, pure noise | 0.5 RE/cycle, no backpressure | 0.501 RE/cycle, TREADY never low | `make test` (`perf`, large) |
-| Latency from last input beat to LLRs, large build | 1,024 cycles | worst 586, mean 565 | `make test` (`perf`, large) |
-| Same after an easy stretch followed by noise | 1,024 cycles | worst 668 | `make test` (`easy_noise`) |
-| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 361 cycles | `make test` (`perf`, small) |
+| Latency from last input beat to LLRs, large build | 1,024 cycles | worst 564, mean 543 | `make test` (`perf`, large) |
+| Same, one full symbol of 3,276 REs per carrier, irc=1 | 1,024 cycles, no backpressure | worst 580, mean 564, TREADY never low | `make test` (`perf_full +SYMBOLS=1 +IRC=1`, large) |
+| Same, 4 full symbols per carrier, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 594 and 603, mean 577 and 586, TREADY never low | `make test-long` (`perf_full`, large) |
+| Same, SNR stepping from -5 to 40 dB over ten full symbols | 1,024 cycles, no backpressure | worst 609, mean 575 | `make test-long` (`snr_sweep`, large) |
+| Same after an easy stretch followed by noise, both carriers | 1,024 cycles | worst 668 | `make test-long` (`easy_noise_full`) |
+| Engine slots lost while REs waited, and result-buffer waits, 4 full symbols | | 1,504 slots and 141 waits in 26,208 REs | `make test-long` (`perf_full`, large) |
+| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 339 cycles (one full symbol at irc=1: 0.250 RE/cycle, worst 349) | `make test` (`perf`, small) |
+| Same, 4 full symbols, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 365 and 374 cycles, TREADY never low | `make test-long` (`perf_full`, small) |
+| Robustness mix on full symbols, other carrier against a clean run of its own input | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`) |
 | Head-of-line drain after a long sink stall | | 1.00 RE/cycle | `make test` (`hol_drain`) |
-| 4x4 16-QAM vector error rate at 1e-2 vs exhaustive ML | within 0.3 dB | 0.30 dB (ML 15.42 dB, model 15.72 dB, seed 1, 60,000 vectors a point) | `make accuracy` |
+| 4x4 16-QAM vector error rate at 1e-2 vs exhaustive ML, seeds 1, 2, 3 | within 0.3 dB | 0.18, 0.19, 0.17 dB (60,000 vectors a point) | `make accuracy` |
+| Whitening, 2 layers of 16-QAM with one interferer at 0 to 40 dB above the noise, irc=1 vs float ML on the whitened signal | within 0.3 dB | 0.00 to 0.03 dB (40,000 vectors a point) | `make accuracy` |
 | 4x4 64-QAM at 24 dB, LLR signs agreeing with unbounded max-log where above 1.0 | at least 99% | 99.83% | `make accuracy` |
-| tbr_qr latency and rate | 320 cycles, 1 group per 8 cycles | 305 cycles, 8 cycles | `make test-qr` |
-| Engine, one expansion a cycle while work is pending | 1 | 2,254 of 2,254 cycles | `make test-srch` |
-| Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.68 ns | `make synth-engine` |
-| Engine worst slack after placement, slow corner | 0 ps or more | -0.11 ns, 198 endpoints | `make place-engine` (its synthesis and placement steps, run one at a time) |
-| Proofs | | 13 pass, 12 unbounded, 1 bounded at 40 cycles | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 99.8% lines, 99.1% branches, 69 of 69 points | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most 2 waived | 22 killed, 5 proved equivalent, 1 waived, 2 survive | `make mutants` |
-| `make ci` on 2 cores and on 8 cores | 120 minutes on 2 cores | not measured, both runs still queued (stages timed apart: about 110 CPU minutes) | `make ci` |
+| Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers | | 0.125%, 0.013%, 0 of groups; rank-2 74.8%, 90.1%, 96.7% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
+| tbr_qr latency and rate | 320 cycles, 1 group per 8 cycles | 310 cycles, 8 cycles | `make test-qr` |
+| tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 76 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
+| Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
+| Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
+| Proofs | | 28 pass: 21 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
+| Line and branch coverage, cover points | 90%, every point | 99.2% lines (3,125 of 3,149), 98.9% branches (861 of 871), 69 of 69 points | `make coverage` |
+| Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
+| `make ci` on this machine | 120 minutes on 2 cores | 56 minutes on 8 cores (`.ci/run` on a clean clone, 55 passed, 0 failed); not measured on 2 cores | `.ci/run` |
 
-Per-unit synthesis of the large build (`make synth-unit`) passes for tbr_cmd
-(+244 ps), tbr_ing (+26 ps) and tbr_srch (+218 ps, on an earlier revision of
-the engine) at the slow corner. The other units were not synthesized.
+Per-unit synthesis of the large build (`make synth-units`) passes at the slow
+corner for tbr_cmd (+237 ps), tbr_ing (+963 ps), tbr_rot (+1,092 ps),
+tbr_disp (+115 ps), tbr_srch (+250 ps, before the merge retiming) and tbr_egr
+(+302 ps), with the reorder and wait buffers on fakeregfile macros.
 `doc/implementation.rst` has the details.
 
 ## Known issues
 
-- The 16-QAM accuracy gap sits at the 0.3 dB limit: 0.30 dB at the default seed, 0.31 and 0.32 dB at seeds 2 and 3. About half of the excess comes from layers erased by the rank flag (r/sigma below 2).
-- The rank flag is a threshold on r/sigma of the augmented QR, which stays at sqrt(1 + |a|^2) for a spanned column, so rank-2 channels with large combining weights are not flagged.
-- The placed engine misses 368.64 MHz by 0.11 ns (second attempt, best figure), on the first list-merge levels and the leaf merge in stage 1.
-- Whole-design synthesis (`make synth`) does not finish here, because each of the 16 engine instances is synthesized separately (about 190,000 cells each). Per-unit synthesis ran for tbr_cmd, tbr_ing and tbr_srch only.
+- Whole-design synthesis (`make synth`) has not run to the end. The flow now synthesizes each unit apart and times the engines through one abstract view, but it has only been tried on a stand-in with five engines, because tbr_irc does not synthesize.
+- `make synth-unit UNIT=tbr_irc` failed in both attempts: Yosys crashed (signal 11) in its first fine OPT_CLEAN, and after a change to the bit-length search ABC failed while mapping tbr_irc_apply. tbr_irc has no timing figure.
+- The syntheses of tbr_qr and tbr_llr were stopped before they ended, so these units have no timing figure either.
+- The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.
-- `make ci` has not been timed end to end on 2 or 8 cores. Its stages, timed one at a time, take about 110 CPU minutes, half of them in `make mutants`. Lint, test and elab alone take about 40 CPU minutes against the 10-minute aim.
-- Two mutants survive `test-qr` and need a bench check: M11 (tbr_qr_step bank reset value) and M25 (tbr_qr_scale generator enable), so `make mutants` fails.
-- The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together.
-- tbr_irc registers its whole working context in each of its 92 factor stages, which makes `make elab` slow, and its latency is about 100 cycles against a 96-cycle budget. Interferers 20 dB or more above the noise are only partly whitened, because the normalized covariance keeps 14 fraction bits.
-- tbr_ing has a combinational path from `i_s_tdata` to `o_desc_pop` with 26 ps of slack before placement.
-- The tbr_ing progress proof is bounded (40 cycles, num_re of 1). tbr_srch, tbr_list, tbr_irc, tbr_qr and tbr_rot have no proofs, and tbr_disp and tbr_egr are not proved together.
-- Counter saturation at 0xFFFF_FFFF is not simulated.
+- `.ci/run` took 56 minutes on this machine's 8 cores, against the half-hour aim. The large testbench's Verilator build alone takes about 20 minutes of it, and `make mutants` 36, of which one row (M09, since moved to the small build) took 20. The run has not been timed on 2 cores, so it is not known whether CI stays inside 120 minutes on a 2-core machine.
+- Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_step bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
+- The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (141 waits over 4 full symbols on both carriers).
+- The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.
+- The QR bench's forward error bounds for R and G include the conditioning of the rows above, a widening made after seed 55 exceeded the previous bound while the backward error check passed.
+- The tbr_ing progress proof is bounded (40 cycles, num_re of 1), and two unbounded attempts did not close. The engine proofs are bounded (20 cycles in the small build, 16 in the large, caps up to 6, with the expansion datapath abstracted), and so is the proof of tbr_disp with tbr_egr (16 and 12 cycles). The large build's leaf merge has no proof, because it did not close in 30 minutes.
+- `make test-long` has not been run as a whole after the merge. Its new tests ran one at a time before it.
+- In `robust_full`, TREADY is low for about 2,900 cycles of the mixed carrier's run, mostly while a truncated symbol is closed out at one erased RE a cycle. The test does not require TREADY to stay high there.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 minutes each against a one-minute guide, mostly in Verilator compilation.
 
 py3gpp 0.6.0 has no 1024-QAM and its soft demodulator covers only QPSK and

@@ -99,7 +99,7 @@ logs, for example ``abort.large``.
      - large
      - Two consecutive 3,276-RE symbols on one carrier, packet sizes and order
    * - ``reject_middle``
-     - large
+     - both
      - A rejected middle descriptor, then a symbol that is pushed and never
        sent
    * - ``missing_tlast``

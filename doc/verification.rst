@@ -406,7 +406,9 @@ in a separate run of ``dv/mutants/equiv.sh``.
 Every killed row names one cheap test that catches it. Most are ``smoke``
 on the small build or one seed of a unit bench on the small build. M09, the
 close-out flag of a header that skips a queued entry, is caught only by
-``reject_middle``, which exists on the large build alone.
+``reject_middle``, which also runs on the small build for that reason. On
+the large build with coverage the mutant runs past the time limit of a run before
+the cycle watchdog fires.
 
 M24 (the default of ``irq_set``) and M28 (the reset value of the push wait
 counter in tbr_cmd) are proved equivalent with the mutated signal left
@@ -530,11 +532,15 @@ loaded, so the CPU times below are a better guide than the wall times.
      - 38.5 min
      - 54.1 min
 
-These add up to about 110 CPU minutes with M09, the three rows run apart
-(M01, M24, M28) and the whole M17 proof. A 2-core run that keeps both cores busy should take
-about an hour, within the 120-minute limit, but this has not been
-measured. The mutants are the largest stage, and within them the
-equivalence proof of M17 on the large engine.
+These stages were timed one at a time on a loaded machine, before the
+whitening rework, the engine retiming and the new proofs were merged.
+
+The whole ``.ci/run`` on a clean clone then took 56 minutes on this
+machine's 8 cores (``make ci`` reports 3,372 s with ``JOBS=8``), with 55
+passed and 0 failed. The Verilator build of the large testbench took about
+20 minutes of it and ``make mutants`` 36, of which M09 alone took 20 on the
+large build before the row moved to the small build. The run has not been
+timed on 2 cores.
 
 Accuracy
 ========

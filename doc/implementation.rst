@@ -171,7 +171,6 @@ OpenRCX):
 Unit     Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Result
 =======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
 tbr_cmd  5652   867    0       247.5     398.4     56.1     -31.4    0         0    fail, hold at BC
-tbr_egr   24538   3452   12      301.9     425.9     0.0      -6.4     1383.9       pass
 =======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
 
 tbr_cmd routes with every net wired and no DRC marker in 67 minutes on one

@@ -134,8 +134,8 @@ tbr_disp (+115 ps), tbr_srch (+250 ps, before the merge retiming) and tbr_egr
 
 ## Known issues
 
-- Whole-design synthesis (`make synth`) has not run to the end. The flow now synthesizes each unit apart and times the engines through one abstract view, but it has only been tried on a stand-in with five engines, because tbr_irc does not synthesize.
-- `make synth-unit UNIT=tbr_irc` failed in both attempts: Yosys crashed (signal 11) in its first fine OPT_CLEAN, and after a change to the bit-length search ABC failed while mapping tbr_irc_apply. tbr_irc has no timing figure.
+- Whole-design synthesis (`make synth`) has not run to the end. The flow now synthesizes each unit apart and times the engines through one abstract view, but it has only been tried on a stand-in with five engines, because tbr_irc had not synthesized.
+- `make synth-unit UNIT=tbr_irc` has not run to the end, so tbr_irc has no timing figure. Its first attempt overflowed the Yosys stack on an earlier revision, and in the second the ABC process for tbr_irc_apply was ended from outside (SIGTERM). `make synth-unit UNIT=tbr_irc_apply` passes on its own.
 - The syntheses of tbr_qr and tbr_llr were stopped before they ended, so these units have no timing figure either.
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.

@@ -281,36 +281,10 @@ module tbr_irc_tb;
     end
   end
 
-  // DRIVERS
-  grp_rec_t group_queue              [$];
-  re_rec_t  re_queue                 [$];
-  int       input_gap_percent = 0;
-  int       output_stall_percent = 0;
-  bit       in_reset_phase = 1'b1;
+  `include "tbr_source.svh"
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      grp_valid <= 1'b0;
-      re_valid  <= 1'b0;
-    end else begin
-      if (!grp_valid || grp_ready) begin
-        if (group_queue.size() > 0 && uniform(0, 99) >= input_gap_percent) begin
-          grp_valid <= 1'b1;
-          grp       <= group_queue.pop_front();
-        end else begin
-          grp_valid <= 1'b0;
-        end
-      end
-      if (!re_valid || re_ready) begin
-        if (re_queue.size() > 0 && uniform(0, 99) >= input_gap_percent) begin
-          re_valid <= 1'b1;
-          re       <= re_queue.pop_front();
-        end else begin
-          re_valid <= 1'b0;
-        end
-      end
-    end
-  end
+  int output_stall_percent = 0;
+  bit in_reset_phase = 1'b1;
 
   always @(posedge clk) begin
     out_grp_ready <= uniform(0, 99) >= output_stall_percent;

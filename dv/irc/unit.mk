@@ -1,4 +1,5 @@
 IRC_TB := dv/irc/tbr_irc_tb.sv
+IRC_INC := dv/common/tbr_source.svh
 IRC_RTL := rtl/tbr_pkg.sv rtl/tbr_irc_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv \
 	rtl/tbr_irc_buffer.sv rtl/tbr_irc_apply.sv rtl/tbr_irc_lane.sv rtl/tbr_irc_step.sv \
 	rtl/tbr_irc_scale.sv rtl/tbr_irc_factor.sv rtl/tbr_irc.sv
@@ -13,7 +14,7 @@ IRC_MODEL ?= 1
 # its monitors, which are intended.
 IRC_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
 	-Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT -Wno-MULTIDRIVENPROC \
-	--build-jobs $(IRC_JOBS) -j $(IRC_JOBS) --top-module tbr_irc_tb \
+	--build-jobs $(IRC_JOBS) -j $(IRC_JOBS) --top-module tbr_irc_tb +incdir+dv/common \
 	-CFLAGS "-O0" -LDFLAGS -lm
 
 # The model is C and Verilator compiles its own sources as C++, so the model
@@ -44,13 +45,13 @@ test-irc: $(BUILD)/irc/large/Vtbr_irc_tb $(BUILD)/irc/small/Vtbr_irc_tb
 
 # Verilator's own makefile does not see the library, so the old binary goes
 # first to force the link.
-$(BUILD)/irc/large/Vtbr_irc_tb: $(IRC_TB) $(IRC_RTL) $(IRC_LIB)
+$(BUILD)/irc/large/Vtbr_irc_tb: $(IRC_TB) $(IRC_INC) $(IRC_RTL) $(IRC_LIB)
 	@mkdir -p $(BUILD)/irc/large
 	rm -f $@
 	$(VERILATOR) $(IRC_FLAGS) --Mdir $(BUILD)/irc/large $(IRC_RTL) $(IRC_TB) \
 	  $(abspath $(IRC_LIB)) -o Vtbr_irc_tb
 
-$(BUILD)/irc/small/Vtbr_irc_tb: $(IRC_TB) $(IRC_RTL) $(IRC_LIB)
+$(BUILD)/irc/small/Vtbr_irc_tb: $(IRC_TB) $(IRC_INC) $(IRC_RTL) $(IRC_LIB)
 	@mkdir -p $(BUILD)/irc/small
 	rm -f $@
 	$(VERILATOR) $(IRC_FLAGS) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/irc/small $(IRC_RTL) \

@@ -2,6 +2,7 @@ VERILATOR ?= verilator
 BUILD ?= build
 
 QR_TB := dv/qr/tbr_qr.vlt dv/qr/tbr_qr_tb.sv
+QR_INC := dv/common/tbr_source.svh
 QR_RTL := rtl/tbr_pkg.sv rtl/tbr_qr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv \
 	rtl/tbr_qr_rsqrt.sv rtl/tbr_qr_scale.sv rtl/tbr_qr_cordic.sv rtl/tbr_qr_step.sv \
 	rtl/tbr_qr_out.sv rtl/tbr_qr.sv rtl/tbr_rot.sv
@@ -13,7 +14,7 @@ QR_JOBS ?= 2
 # its monitors, which are intended.
 QR_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
 	-Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT -Wno-MULTIDRIVENPROC \
-	--build-jobs $(QR_JOBS) -j $(QR_JOBS) --top-module tbr_qr_tb \
+	--build-jobs $(QR_JOBS) -j $(QR_JOBS) --top-module tbr_qr_tb +incdir+dv/common \
 	-CFLAGS "-O0" -LDFLAGS -lm
 
 # The model is C and Verilator compiles its own sources as C++, so the model
@@ -46,13 +47,13 @@ test-qr: $(BUILD)/qr/large/Vtbr_qr_tb $(BUILD)/qr/small/Vtbr_qr_tb
 
 # Verilator's own makefile does not see the library, so the old binary goes
 # first to force the link.
-$(BUILD)/qr/large/Vtbr_qr_tb: $(QR_TB) $(QR_RTL) $(QR_LIB)
+$(BUILD)/qr/large/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
 	@mkdir -p $(BUILD)/qr/large
 	rm -f $@
 	$(VERILATOR) $(QR_FLAGS) --Mdir $(BUILD)/qr/large $(QR_RTL) $(QR_TB) \
 	  $(abspath $(QR_LIB)) -o Vtbr_qr_tb
 
-$(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_RTL) $(QR_LIB)
+$(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
 	@mkdir -p $(BUILD)/qr/small
 	rm -f $@
 	$(VERILATOR) $(QR_FLAGS) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/qr/small $(QR_RTL) \

@@ -108,17 +108,7 @@ module tbr_irc_tb;
 
   // RANDOM NUMBERS
   bit [31:0] seed = 32'h2468_ace1;
-
-  function automatic bit [31:0] next32();
-    seed ^= seed << 13;
-    seed ^= seed >> 17;
-    seed ^= seed << 5;
-    return seed;
-  endfunction
-
-  function automatic int uniform(input int low, input int high);
-    return low + int'(next32() % (high - low + 1));
-  endfunction
+  `include "tbr_random.svh"
 
   // SCOREBOARD
   typedef struct {

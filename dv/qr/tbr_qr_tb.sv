@@ -82,17 +82,7 @@ module tbr_qr_tb;
 
   // RANDOM NUMBERS
   bit [31:0] seed = 32'h1234_5678;
-
-  function automatic bit [31:0] next32();
-    seed ^= seed << 13;
-    seed ^= seed >> 17;
-    seed ^= seed << 5;
-    return seed;
-  endfunction
-
-  function automatic int uniform(input int low, input int high);
-    return low + int'(next32() % (high - low + 1));
-  endfunction
+  `include "tbr_random.svh"
 
   function automatic real unit_real();
     return real'(next32()) / 4294967296.0;

@@ -88,8 +88,11 @@ module tbr_qr_tb;
     return real'(next32()) / 4294967296.0;
   endfunction
 
+  // The stimulus functions are inlined at every call. The loops marked
+  // unroll_disable stay rolled, which halves the bench's generated code.
   function automatic real gauss();
     real sum = 0.0;
+    /* verilator unroll_disable */
     for (int i = 0; i < 12; i++) sum += unit_real();
     return sum - 6.0;
   endfunction
@@ -139,6 +142,7 @@ module tbr_qr_tb;
     amp = 2.0 ** (real'(uniform(4, 140)) / 10.0);
     if (kind == KIND_TINY) amp = 1.0;
     if (kind == KIND_FULL) amp = 40000.0;
+    /* verilator unroll_disable */
     for (int r = 0; r < MAX_RX; r++) begin
       for (int l = 0; l < MAX_LAYERS; l++) begin
         if (kind == KIND_MIXED && uniform(0, 3) == 0) begin
@@ -539,6 +543,7 @@ module tbr_qr_tb;
 
     // Rank flag rates. Rank-2 channels need 4 layers, so the small build
     // measures i.i.d. channels only.
+    /* verilator unroll_disable */
     for (int point = 0; point < RATE_POINTS; point++) begin
       if (point < 3 || MAX_LAYERS == 4) begin
         for (int i = 0; i < rate_point_groups; i++) begin

@@ -9,10 +9,13 @@ LLR_JOBS ?= 2
 # The bench is built once per build, since the records differ in width.
 # Waived for the bench only: package parameters that other units use, and the
 # scoreboard's blocking updates and wide loop variables, which are intended.
+# Each run takes about two seconds, so the C++ is compiled with the top-level
+# testbench's optimization levels, which build in a fifth less time than -O1.
 LLR_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
 	-Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-UNUSEDSIGNAL \
 	--build-jobs $(LLR_JOBS) -j $(LLR_JOBS) --top-module tbr_llr_tb \
-	-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/include" -LDFLAGS -lm
+	-CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/include" -LDFLAGS -lm \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # The model is C and Verilator compiles its own sources as C++, so the model
 # is built into a library with the C compiler first.

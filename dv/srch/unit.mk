@@ -9,7 +9,9 @@ SRCH_MODEL_HDR := $(wildcard dv/model/*.h)
 SRCH_SVDPI := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 # The shared package holds the parameters of every unit, and one engine uses few of them.
 # The generated C++ is compiled without optimization, because the bench runs for seconds only.
+# Modules are kept out of line, which cuts the large build's generated C++ by a third.
 SRCH_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 --top-module tbr_srch_tb \
+	-fno-inline \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 UNIT_TESTS += test-srch

@@ -82,24 +82,17 @@ module tbr_qr_tb;
 
   // RANDOM NUMBERS
   bit [31:0] seed = 32'h1234_5678;
-
-  function automatic bit [31:0] next32();
-    seed ^= seed << 13;
-    seed ^= seed >> 17;
-    seed ^= seed << 5;
-    return seed;
-  endfunction
-
-  function automatic int uniform(input int low, input int high);
-    return low + int'(next32() % (high - low + 1));
-  endfunction
+  `include "tbr_random.svh"
 
   function automatic real unit_real();
     return real'(next32()) / 4294967296.0;
   endfunction
 
+  // The stimulus functions are inlined at every call. The loops marked
+  // unroll_disable stay rolled, which halves the bench's generated code.
   function automatic real gauss();
     real sum = 0.0;
+    /* verilator unroll_disable */
     for (int i = 0; i < 12; i++) sum += unit_real();
     return sum - 6.0;
   endfunction
@@ -149,6 +142,7 @@ module tbr_qr_tb;
     amp = 2.0 ** (real'(uniform(4, 140)) / 10.0);
     if (kind == KIND_TINY) amp = 1.0;
     if (kind == KIND_FULL) amp = 40000.0;
+    /* verilator unroll_disable */
     for (int r = 0; r < MAX_RX; r++) begin
       for (int l = 0; l < MAX_LAYERS; l++) begin
         if (kind == KIND_MIXED && uniform(0, 3) == 0) begin
@@ -448,35 +442,7 @@ module tbr_qr_tb;
     end
   end
 
-  // DRIVERS
-  grp_rec_t group_queue           [$];
-  int       group_res             [$];  // REs per group
-  re_rec_t  re_queue              [$];
-  int       input_gap_percent = 0;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      grp_valid <= 1'b0;
-      re_valid  <= 1'b0;
-    end else begin
-      if (!grp_valid || grp_ready) begin
-        if (group_queue.size() > 0 && uniform(0, 99) >= input_gap_percent) begin
-          grp_valid <= 1'b1;
-          grp       <= group_queue.pop_front();
-        end else begin
-          grp_valid <= 1'b0;
-        end
-      end
-      if (!re_valid || re_ready) begin
-        if (re_queue.size() > 0 && uniform(0, 99) >= input_gap_percent) begin
-          re_valid <= 1'b1;
-          re       <= re_queue.pop_front();
-        end else begin
-          re_valid <= 1'b0;
-        end
-      end
-    end
-  end
+  `include "tbr_source.svh"
 
   always @(posedge clk) begin
     lat_ready <= lat_ready_random ? (uniform(0, 99) < 70) : 1'b1;
@@ -577,6 +543,7 @@ module tbr_qr_tb;
 
     // Rank flag rates. Rank-2 channels need 4 layers, so the small build
     // measures i.i.d. channels only.
+    /* verilator unroll_disable */
     for (int point = 0; point < RATE_POINTS; point++) begin
       if (point < 3 || MAX_LAYERS == 4) begin
         for (int i = 0; i < rate_point_groups; i++) begin

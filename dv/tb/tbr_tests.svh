@@ -1106,6 +1106,251 @@ task automatic test_irc_alternate();
   tb_stim_option("inr_db", PURE_NOISE);
 endtask
 
+// BACK-TO-BACK HEADERS
+// A round queues all its descriptors before its first beat is offered, so at
+// a source rate of 100% no beat of the round is idle. Each descriptor is sent
+// whole, as a lone header that the next header closes, as a header with
+// TLAST, or not at all, in which case a later header of its carrier closes it
+// out. Every descriptor gives one packet of num_re REs in queue order, and
+// each one not sent whole counts one framing error.
+localparam int B2B_WHOLE = 0;
+localparam int B2B_LONE = 1;
+localparam int B2B_TLAST = 2;
+localparam int B2B_SKIP = 3;
+
+typedef struct {
+  int    carrier;
+  desc_s d;
+  int    how;
+} b2b_item_s;
+
+b2b_item_s b2b_items[$];
+int b2b_sizes[CARRIERS][$];
+int b2b_framing[CARRIERS];
+
+// Input monitor
+bit b2b_measure;
+longint b2b_cycle;
+longint b2b_prev_cycle;
+bit [1:0] b2b_prev_kind;
+bit b2b_prev_last;
+int b2b_prev_carrier;
+int b2b_header_pairs;  // header behind a header, in stream order
+int b2b_after_header;  // header in the cycle after a header
+int b2b_after_header_same;  // same, both of one carrier
+int b2b_after_tlast;  // header in the cycle after a TLAST beat
+int b2b_after_group;  // channel beat in the cycle after an RE beat
+
+always @(posedge clk) begin
+  b2b_cycle <= b2b_cycle + 1;
+  if (rst_n && b2b_measure && s_tvalid && s_tready) begin
+    if (b2b_prev_cycle > 0 && s_tuser[1:0] == 2'd0 && b2b_prev_kind == 2'd0)
+      b2b_header_pairs <= b2b_header_pairs + 1;
+    if (b2b_prev_cycle == b2b_cycle - 1) begin
+      if (s_tuser[1:0] == 2'd0 && b2b_prev_kind == 2'd0) begin
+        b2b_after_header <= b2b_after_header + 1;
+        if (int'(s_tdata[0]) == b2b_prev_carrier)
+          b2b_after_header_same <= b2b_after_header_same + 1;
+      end
+      if (s_tuser[1:0] == 2'd0 && b2b_prev_last) b2b_after_tlast <= b2b_after_tlast + 1;
+      if (s_tuser[1:0] == 2'd1 && b2b_prev_kind == 2'd3 && !b2b_prev_last)
+        b2b_after_group <= b2b_after_group + 1;
+    end
+    b2b_prev_cycle <= b2b_cycle;
+    b2b_prev_kind  <= s_tuser[1:0];
+    b2b_prev_last  <= s_tlast;
+    if (s_tuser[1:0] == 2'd0) b2b_prev_carrier <= int'(s_tdata[0]);
+  end
+end
+
+function automatic void b2b_add(int c, desc_s d, int how, int irc = 0);
+  b2b_item_s item;
+  item.carrier = c;
+  item.d = d;
+  item.d.irc = irc;
+  item.how = how;
+  b2b_items.push_back(item);
+endfunction
+
+// Descriptors first, then every beat of the round at once
+task automatic b2b_round();
+  src_enable = 1'b0;
+  foreach (b2b_items[k]) push_ok(b2b_items[k].carrier, b2b_items[k].d);
+  foreach (b2b_items[k]) begin
+    int c = b2b_items[k].carrier;
+    desc_s d = b2b_items[k].d;
+    case (b2b_items[k].how)
+      B2B_WHOLE: send(c, d);
+      B2B_LONE: void'(tb_stim_header(c, d.symbol, 0));
+      B2B_TLAST: void'(tb_stim_header(c, d.symbol, 1));
+      default: ;
+    endcase
+    b2b_sizes[c].push_back(packet_bytes_of(d));
+    if (b2b_items[k].how != B2B_WHOLE) b2b_framing[c]++;
+  end
+  b2b_items.delete();
+  src_enable = 1'b1;
+  wait_source_empty();
+  wait_cycles(8);
+endtask
+
+function automatic desc_s b2b_random_desc(int symbol);
+  desc_s d;
+  int qams[5] = '{2, 4, 6, 8, 10};
+  d.symbol = symbol;
+  d.layers = 1 + tb_stim_random(MAX_LAYERS);
+  d.rx = d.layers < 2 ? 2 + tb_stim_random(3) : d.layers + tb_stim_random(5 - d.layers);
+  d.qam = qams[tb_stim_random(MAX_QAM_BITS/2)];
+  d.group = 1 + tb_stim_random(4);
+  d.num_re = d.group * (1 + tb_stim_random(3));
+  d.first_sc = tb_stim_random(MAX_SC - d.num_re + 1);
+  d.list = 1 + tb_stim_random(LEAF_MAX);
+  d.cap = tb_stim_random(4) == 0 ? 1 + tb_stim_random(MAX_CAP) : 32;
+  d.irc = 0;
+  d.llr_shift = tb_stim_random(8);
+  return d;
+endfunction
+
+// Up to a full queue per carrier, carriers merged at random. A symbol is
+// reused only right behind a descriptor that its header takes, so a skipped
+// descriptor never matches a later header. The last descriptor of each
+// carrier has a header, and the round ends with a whole packet.
+task automatic b2b_random_round();
+  b2b_item_s lists[CARRIERS][$];
+  int next[CARRIERS];
+  for (int c = 0; c < CARRIERS; c++) begin
+    int symbols[14];
+    int count = 1 + tb_stim_random(DESC_DEPTH);
+    int symbol_index = 0;
+    foreach (symbols[k]) symbols[k] = k;
+    for (int k = 13; k > 0; k--) begin
+      int j = tb_stim_random(k + 1);
+      int t = symbols[k];
+      symbols[k] = symbols[j];
+      symbols[j] = t;
+    end
+    for (int k = 0; k < count; k++) begin
+      b2b_item_s item;
+      int symbol = symbols[symbol_index];
+      if (k > 0 && lists[c][k-1].how != B2B_SKIP && tb_stim_random(4) == 0)
+        symbol = lists[c][k-1].d.symbol;
+      else symbol_index++;
+      item.carrier = c;
+      item.d = b2b_random_desc(symbol);
+      item.d.irc = tb_stim_random(2);
+      item.how = tb_stim_random(k == count - 1 ? 3 : 4);
+      lists[c].push_back(item);
+    end
+    next[c] = 0;
+  end
+  while (next[0] < lists[0].size() || next[CARRIERS-1] < lists[CARRIERS-1].size()) begin
+    int c = tb_stim_random(CARRIERS);
+    if (next[c] == lists[c].size()) c = CARRIERS - 1 - c;
+    b2b_items.push_back(lists[c][next[c]]);
+    next[c]++;
+  end
+  b2b_items[b2b_items.size()-1].how = B2B_WHOLE;
+  b2b_round();
+endtask
+
+task automatic b2b_check(input string label);
+  int value;
+  drain();
+  for (int c = 0; c < CARRIERS; c++) begin
+    apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, value);
+    if (value != b2b_framing[c])
+      error($sformatf("%s: carrier %0d CNT_FRAMING %0d, expected %0d", label, c, value,
+                      b2b_framing[c]));
+    if (packet_sizes[c].size() != b2b_sizes[c].size())
+      error($sformatf("%s: carrier %0d: %0d packets out, %0d descriptors", label, c,
+                      packet_sizes[c].size(), b2b_sizes[c].size()));
+    foreach (b2b_sizes[c][k])
+    if (k < packet_sizes[c].size() && packet_sizes[c][k] != b2b_sizes[c][k])
+      error($sformatf("%s: carrier %0d packet %0d: %0d bytes, descriptor gives %0d", label, c, k,
+                      packet_sizes[c][k], b2b_sizes[c][k]));
+  end
+endtask
+
+task automatic test_b2b_headers(input bit stalls);
+  int c1 = CARRIERS - 1;
+  int rounds = plusarg_int("ROUNDS", 12);
+  for (int c = 0; c < CARRIERS; c++) b2b_framing[c] = 0;
+  if (stalls) begin
+    src_rate = 60;
+    set_sink(70);
+  end else begin
+    src_rate = 100;
+    set_sink(100);
+  end
+  tb_stim_option("snr_db", 25.0);
+  tb_stim_option("inr_db", 20.0);
+  b2b_measure = 1'b1;
+
+  // Whole symbols, groups of one to three REs, each header behind a TLAST
+  b2b_add(0, make_desc(0, 4, 1, 2, 4, 1), B2B_WHOLE);
+  b2b_add(0, make_desc(1, 2, MAX_LAYERS, 4, MAX_QAM_BITS, 1), B2B_WHOLE, 1);
+  b2b_add(0, make_desc(2, 3, 1, 2, 2, 3), B2B_WHOLE);
+  b2b_add(0, make_desc(3, 4, 2, 3, 6, 2), B2B_WHOLE, 1);
+  b2b_round();
+  b2b_check("whole symbols");
+
+  // Headers behind headers of one carrier, with a full queue
+  b2b_add(0, make_desc(4, 2, 1, 2, 4, 1), B2B_LONE);
+  b2b_add(0, make_desc(5, 2, 2, 2, 4, 2), B2B_LONE, 1);
+  b2b_add(0, make_desc(5, 4, 1, 4, 6, 1), B2B_WHOLE, 1);
+  b2b_add(0, make_desc(6, 3, 2, 2, 2, 3), B2B_TLAST);
+  b2b_add(0, make_desc(7, 2, 1, 2, 4, 1), B2B_WHOLE);
+  b2b_add(0, make_desc(8, 4, 2, 4, 4, 2), B2B_SKIP);
+  b2b_add(0, make_desc(9, 1, 1, 2, 2, 1), B2B_LONE);
+  b2b_add(0, make_desc(10, 2, MAX_LAYERS, 4, MAX_QAM_BITS, 2), B2B_WHOLE);
+  b2b_round();
+  b2b_check("headers behind headers");
+
+  // Close-outs ahead of a lone header, then one symbol number twice in a row
+  b2b_add(0, make_desc(11, 2, 1, 2, 4, 2), B2B_SKIP);
+  b2b_add(0, make_desc(12, 3, 2, 2, 4, 1), B2B_SKIP, 1);
+  b2b_add(0, make_desc(13, 2, 1, 3, 2, 1), B2B_LONE);
+  b2b_add(0, make_desc(0, 2, 2, 2, 6, 2), B2B_TLAST, 1);
+  b2b_add(0, make_desc(1, 2, 1, 2, 4, 1), B2B_LONE);
+  b2b_add(0, make_desc(1, 4, 1, 2, 4, 2), B2B_WHOLE);
+  b2b_round();
+  b2b_check("close-outs");
+
+  // The carriers alternate packet by packet
+  if (CARRIERS > 1) begin
+    b2b_add(0, make_desc(0, 2, 1, 2, 4, 1), B2B_WHOLE);
+    b2b_add(c1, make_desc(0, 2, 2, 4, 4, 1), B2B_WHOLE, 1);
+    b2b_add(0, make_desc(1, 2, 2, 2, 4, 2), B2B_LONE);
+    b2b_add(c1, make_desc(1, 3, 1, 2, 2, 1), B2B_LONE);
+    b2b_add(0, make_desc(2, 2, 1, 2, 2, 1), B2B_TLAST);
+    b2b_add(c1, make_desc(2, 2, 1, 2, 4, 2), B2B_TLAST);
+    b2b_add(0, make_desc(3, 4, 2, 4, 6, 2), B2B_SKIP);
+    b2b_add(c1, make_desc(4, 2, 4, 4, 4, 1), B2B_LONE, 1);
+    b2b_add(0, make_desc(4, 1, 1, 2, 4, 1), B2B_LONE);
+    b2b_add(c1, make_desc(4, 2, 1, 2, 10, 2), B2B_WHOLE);
+    b2b_add(0, make_desc(5, 3, 3, 4, 4, 3), B2B_WHOLE, 1);
+    b2b_add(c1, make_desc(5, 2, 1, 2, 2, 1), B2B_SKIP);
+    b2b_add(c1, make_desc(6, 2, 2, 3, 8, 1), B2B_WHOLE);
+    b2b_round();
+    b2b_check("alternating carriers");
+  end
+
+  // Random rounds, some REs saturated
+  tb_stim_option("sat_frac", 0.05);
+  tb_stim_option("rank2_frac", MAX_LAYERS == 4 ? 0.2 : 0.0);
+  for (int k = 0; k < rounds; k++) b2b_random_round();
+  b2b_check("random rounds");
+  b2b_measure = 1'b0;
+
+  $display(
+      "MEASURED %s: %0d headers behind a header, %0d of them in the next cycle (same carrier %0d)",
+      test_name, b2b_header_pairs, b2b_after_header, b2b_after_header_same);
+  $display("MEASURED %s: headers in the cycle after a TLAST %0d, channel beats after an RE beat %0d",
+           test_name, b2b_after_tlast, b2b_after_group);
+  if (!stalls && (b2b_after_header_same == 0 || b2b_after_tlast == 0 || b2b_after_group == 0))
+    error("no header accepted right behind a header, a TLAST or a group's last beat");
+endtask
+
 function automatic int plusarg_int(string name, int fallback);
   int value = fallback;
   void'($value$plusargs({name, "=%d"}, value));
@@ -1155,6 +1400,8 @@ task automatic run_test(input string name);
     "header_tlast": test_header_tlast();
     "unbuilt_carrier": test_unbuilt_carrier();
     "abort_overlap": test_abort_overlap();
+    "b2b_headers": test_b2b_headers(1'b0);
+    "b2b_headers_stall": test_b2b_headers(1'b1);
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

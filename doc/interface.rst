@@ -231,7 +231,9 @@ when irc=1, then ceil(g/2) RE beats.
   then the off-diagonal entries (0,1) and (0,2). The second beat holds (0,3),
   (1,2), (1,3) and (2,3). Each off-diagonal entry is a 64-bit field with the
   32-bit two's complement real part low and the imaginary part high. Entries
-  beyond rx are ignored.
+  beyond rx are ignored. Entry (i,j) above the diagonal (i < j) carries
+  E[n_i conj(n_j)], where n_i is the noise in the received sample of antenna
+  i, and the entry below the diagonal is its conjugate.
 * RE beats hold two REs, the first at ``[127:0]``. An RE holds the received
   sample of antenna r at ``[32r+31:32r]``, I low and Q high, 16-bit two's
   complement. The last RE beat of a group with odd g carries one RE, and its

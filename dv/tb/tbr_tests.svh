@@ -1181,9 +1181,9 @@ task automatic b2b_round();
     desc_s d = b2b_items[k].d;
     case (b2b_items[k].how)
       B2B_WHOLE: send(c, d);
-      B2B_LONE: void'(tb_stim_header(c, d.symbol, 0));
+      B2B_LONE:  void'(tb_stim_header(c, d.symbol, 0));
       B2B_TLAST: void'(tb_stim_header(c, d.symbol, 1));
-      default: ;
+      default:   ;
     endcase
     b2b_sizes[c].push_back(packet_bytes_of(d));
     if (b2b_items[k].how != B2B_WHOLE) b2b_framing[c]++;
@@ -1206,8 +1206,8 @@ function automatic desc_s b2b_random_desc(int symbol);
   d.first_sc = tb_stim_random(MAX_SC - d.num_re + 1);
   d.list = 1 + tb_stim_random(LEAF_MAX);
   d.cap = tb_stim_random(4) == 0 ? 1 + tb_stim_random(MAX_CAP) : 32;
-  d.irc = 0;
   d.llr_shift = tb_stim_random(8);
+  d.irc = tb_stim_random(2);
   return d;
 endfunction
 
@@ -1237,7 +1237,6 @@ task automatic b2b_random_round();
       else symbol_index++;
       item.carrier = c;
       item.d = b2b_random_desc(symbol);
-      item.d.irc = tb_stim_random(2);
       item.how = tb_stim_random(k == count - 1 ? 3 : 4);
       lists[c].push_back(item);
     end
@@ -1259,15 +1258,26 @@ task automatic b2b_check(input string label);
   for (int c = 0; c < CARRIERS; c++) begin
     apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, value);
     if (value != b2b_framing[c])
-      error($sformatf("%s: carrier %0d CNT_FRAMING %0d, expected %0d", label, c, value,
-                      b2b_framing[c]));
+      error($sformatf(
+            "%s: carrier %0d CNT_FRAMING %0d, expected %0d", label, c, value, b2b_framing[c]));
     if (packet_sizes[c].size() != b2b_sizes[c].size())
-      error($sformatf("%s: carrier %0d: %0d packets out, %0d descriptors", label, c,
-                      packet_sizes[c].size(), b2b_sizes[c].size()));
+      error($sformatf(
+            "%s: carrier %0d: %0d packets out, %0d descriptors",
+            label,
+            c,
+            packet_sizes[c].size(),
+            b2b_sizes[c].size()
+            ));
     foreach (b2b_sizes[c][k])
     if (k < packet_sizes[c].size() && packet_sizes[c][k] != b2b_sizes[c][k])
-      error($sformatf("%s: carrier %0d packet %0d: %0d bytes, descriptor gives %0d", label, c, k,
-                      packet_sizes[c][k], b2b_sizes[c][k]));
+      error($sformatf(
+            "%s: carrier %0d packet %0d: %0d bytes, descriptor gives %0d",
+            label,
+            c,
+            k,
+            packet_sizes[c][k],
+            b2b_sizes[c][k]
+            ));
   end
 endtask
 
@@ -1345,8 +1355,9 @@ task automatic test_b2b_headers(input bit stalls);
   $display(
       "MEASURED %s: %0d headers behind a header, %0d of them in the next cycle (same carrier %0d)",
       test_name, b2b_header_pairs, b2b_after_header, b2b_after_header_same);
-  $display("MEASURED %s: headers in the cycle after a TLAST %0d, channel beats after an RE beat %0d",
-           test_name, b2b_after_tlast, b2b_after_group);
+  $display(
+      "MEASURED %s: headers in the cycle after a TLAST %0d, channel beats after an RE beat %0d",
+      test_name, b2b_after_tlast, b2b_after_group);
   if (!stalls && (b2b_after_header_same == 0 || b2b_after_tlast == 0 || b2b_after_group == 0))
     error("no header accepted right behind a header, a TLAST or a group's last beat");
 endtask

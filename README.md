@@ -145,7 +145,6 @@ tbr_disp (+115 ps), tbr_srch (+250 ps, before the merge retiming) and tbr_egr
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.
 - The QR bench's forward error bounds for R and G include the conditioning of the rows above, a widening made after seed 55 exceeded the previous bound while the backward error check passed.
 - The tbr_ing progress proof is bounded (40 cycles, num_re of 1), and two unbounded attempts did not close. The engine proofs are bounded (20 cycles in the small build, 16 in the large, caps up to 6, with the expansion datapath abstracted), and so is the proof of tbr_disp with tbr_egr (16 and 12 cycles). The large build's leaf merge has no proof, because it did not close in 30 minutes.
-- No top-level test sends a header beat right behind another header of the same carrier. That case exposed a stale queue view in tbr_ing once its pop was registered, which the tbr_ing proof and its simulation twin caught and which is fixed.
 - `make test-long` has not been run as a whole after the merge. Its new tests ran one at a time before it.
 - In `robust_full`, TREADY is low for about 2,900 cycles of the mixed carrier's run, mostly while a truncated symbol is closed out at one erased RE a cycle. The test does not require TREADY to stay high there.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 minutes each against a one-minute guide, mostly in Verilator compilation.

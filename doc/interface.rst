@@ -106,7 +106,8 @@ Bit  Cause (set in the cycle the event is counted or occurs)
 2    A saturated RE left the block
 3    A rank-deficient group's first RE left the block
 4    A search that hit its cap left the block
-5    A non-positive Cholesky pivot was loaded with the floor
+5    A non-positive Cholesky pivot was loaded with the floor, or an irc=1
+     group's covariance diagonal was all zero
 6    An abort finished
 ===  =========================================================
 
@@ -214,8 +215,13 @@ Kind   Name          Content
 
 Header beat fields: ``[0]`` carrier, ``[7:4]`` symbol, ``[11:8]`` block
 exponent e (0 to 15), ``[63:32]`` noise variance sigma squared as an unsigned
-32-bit number in units of the squared input LSB. The noise variance is used
-only when irc=0. Other bits are ignored.
+32-bit number. The noise variance is used only when irc=0. Other bits are
+ignored.
+
+The block scales the received samples of the symbol by 2^e, saturating to
+16 bits. The channel, the noise variance and the covariance are not scaled.
+The noise variance and the covariance are given in units of the squared LSB
+of the scaled samples.
 
 A group with g REs consists of two channel beats, then two covariance beats
 when irc=1, then ceil(g/2) RE beats.
@@ -226,14 +232,14 @@ when irc=1, then ceil(g/2) RE beats.
   of the two beats, first beat low. Rows and columns beyond rx and layers are
   ignored.
 * Covariance beats hold the upper triangle of the 4x4 Hermitian noise
-  covariance in units of the squared input LSB. The first beat holds the
-  diagonal d0 to d3 as unsigned 32-bit words at ``[31:0]`` to ``[127:96]``,
-  then the off-diagonal entries (0,1) and (0,2). The second beat holds (0,3),
-  (1,2), (1,3) and (2,3). Each off-diagonal entry is a 64-bit field with the
-  32-bit two's complement real part low and the imaginary part high. Entries
-  beyond rx are ignored. Entry (i,j) above the diagonal (i < j) carries
-  E[n_i conj(n_j)], where n_i is the noise in the received sample of antenna
-  i, and the entry below the diagonal is its conjugate.
+  covariance. The first beat holds the diagonal d0 to d3 as unsigned 32-bit
+  words at ``[31:0]`` to ``[127:96]``, then the off-diagonal entries (0,1)
+  and (0,2). The second beat holds (0,3), (1,2), (1,3) and (2,3). Each
+  off-diagonal entry is a 64-bit field with the 32-bit two's complement real
+  part low and the imaginary part high. Entries beyond rx are ignored. Entry
+  (i,j) above the diagonal (i < j) carries E[n_i conj(n_j)], where n_i is the
+  noise in the received sample of antenna i, and the entry below the diagonal
+  is its conjugate.
 * RE beats hold two REs, the first at ``[127:0]``. An RE holds the received
   sample of antenna r at ``[32r+31:32r]``, I low and Q high, 16-bit two's
   complement. The last RE beat of a group with odd g carries one RE, and its

@@ -314,6 +314,10 @@ Corner cases
    * - Header with TLAST
      - ``header_tlast``
      - ``c_header_tlast``
+   * - Headers back to back (a header on the beat after a header or after
+       TLAST, with descriptors queued ahead)
+     - ``b2b_headers``, ``b2b_headers_stall``
+     - none, the tests count the back-to-back acceptances themselves
    * - Header of a carrier the build lacks
      - ``unbuilt_carrier`` (small build)
      - ``c_unbuilt``

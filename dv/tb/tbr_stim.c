@@ -183,13 +183,13 @@ static void channel_beats(const stim_group *g, int group_index, int carrier) {
   emit(words + 8, 0, 1, group_index, carrier, 0);
 }
 
-/* Upper triangle of n0 I + g g^H in squared input LSB, scaled like sigma
- * squared in the header. The zero_pivot option clears one antenna's row and
+/* Upper triangle of n0 I + g g^H in squared input LSB after the block
+ * exponent, like sigma squared in the header. The zero_pivot option clears one antenna's row and
  * column, so that its Cholesky pivot is exactly zero whatever the
  * arithmetic. */
 static void covariance_beats(const stim_group *g, int rx, int group_index, int carrier) {
   static const int pairs[6][2] = {{0, 1}, {0, 2}, {0, 3}, {1, 2}, {1, 3}, {2, 3}};
-  double scale = STIM_AMP * STIM_AMP / pow(4.0, opt.exponent);
+  double scale = STIM_AMP * STIM_AMP;
   uint32_t words[16] = {0};
   int cleared = opt.zero_pivot - 1;
   for (int r = 0; r < STIM_RX; r++) {
@@ -263,7 +263,7 @@ static void make_re(const stim_group *g, int layers, int rx, int qam, int irc, u
 static void header_beat(int carrier, int symbol) {
   uint32_t words[8] = {0};
   double n0 = pow(10.0, -opt.snr_db / 10.0);
-  double sigma2 = (opt.sigma2_zero || opt.boundary) ? 0.0 : STIM_AMP * STIM_AMP * n0 / pow(4.0, opt.exponent);
+  double sigma2 = (opt.sigma2_zero || opt.boundary) ? 0.0 : STIM_AMP * STIM_AMP * n0;
   words[0] = (uint32_t)(carrier & 1) | ((uint32_t)(symbol & 15) << 4) | ((uint32_t)(opt.exponent & 15) << 8);
   words[1] = sigma2 > 4294967295.0 ? 0xFFFFFFFFu : (uint32_t)floor(sigma2 + 0.5);
   emit(words, 0, 0, 0, carrier, 0);

@@ -68,7 +68,7 @@ CI_STAGES := lint elab formal test coverage mutants
 
 .PHONY: all lint elab test test-top test-long ci clean mutants \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS)) \
-	filelist-check tb ci-tb $(addprefix ci-,$(CI_STAGES))
+	filelist-check tb ci-tblib $(addprefix ci-,$(CI_STAGES) $(addprefix tb-,$(BUILDS)))
 
 all: ci
 
@@ -78,38 +78,50 @@ mutants: tb-small
 
 # CI
 # The stages run side by side, each into its own log, and every stage runs
-# even when another fails. Coverage reads the data that the test stage leaves,
-# and the mutant copies start once the unmodified testbench has filled the
-# compiler cache. The closing line counts the tests and, as failures, any
-# other stage that failed.
+# even when another fails. Coverage reads the data that the test stage leaves.
+# The mutant copies need only the small testbench, whose build fills the
+# compiler cache, so they start while the large one is still compiling. Each
+# stage records its wall time and the CPU time of everything it ran, because
+# their sum over the stages, divided by the core count, bounds the wall time
+# on a smaller machine. The closing line counts the tests and, as failures,
+# any other stage that failed.
 ci:
 	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/*; start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(words $(CI_STAGES)) $(addprefix ci-,$(CI_STAGES)) || true; \
+	$(MAKE) --no-print-directory -k -j $(words $(CI_STAGES) $(BUILDS)) $(addprefix ci-,$(CI_STAGES)) || true; \
 	status=0; stages_failed=0; \
+	for stage in tb-small tb-large; do \
+	  echo "==== make $$stage ($$(cat $(BUILD)/ci/$$stage.time 2>/dev/null || echo ?) s, $$(cat $(BUILD)/ci/$$stage.cpu 2>/dev/null || echo ?) s CPU)"; \
+	done; \
 	for stage in $(CI_STAGES); do \
-	  echo "==== make $$stage ($$(cat $(BUILD)/ci/$$stage.time 2>/dev/null || echo ?) s)"; \
+	  echo "==== make $$stage ($$(cat $(BUILD)/ci/$$stage.time 2>/dev/null || echo ?) s, $$(cat $(BUILD)/ci/$$stage.cpu 2>/dev/null || echo ?) s CPU)"; \
 	  cat $(BUILD)/ci/$$stage.log 2>/dev/null; \
 	  if [ "$$(cat $(BUILD)/ci/$$stage.status 2>/dev/null)" != 0 ]; then \
 	    echo "make $$stage failed"; status=1; \
 	    [ $$stage = test ] || stages_failed=$$((stages_failed+1)); \
 	  fi; \
 	done; \
-	echo "make ci: $$(( $$(date +%s) - start )) s with JOBS=$(JOBS) on $$(nproc) cores"; \
+	cpu=$$(cat $(BUILD)/ci/*.cpu 2>/dev/null | awk '{ s += $$1 } END { print s + 0 }'); \
+	echo "make ci: $$(( $$(date +%s) - start )) s with JOBS=$(JOBS) on $$(nproc) cores, $$cpu s CPU"; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/test.log 2>/dev/null | tail -1); \
 	passed=$${summary%% passed*}; failed=$${summary#*, }; failed=$${failed%% failed}; \
 	[ -n "$$summary" ] || { passed=0; failed=1; status=1; }; \
 	echo "$$passed passed, $$((failed+stages_failed)) failed"; \
 	exit $$status
 
-# Both testbenches are built before any stage that runs them
+# The C library is built once, before the two testbench builds that link it
 ci-coverage: ci-test
-ci-test ci-mutants: ci-tb
-ci-tb:
-	@$(MAKE) --no-print-directory tb > $(BUILD)/ci/tb.log 2>&1 || true
+ci-test: ci-tb-small ci-tb-large
+ci-mutants: ci-tb-small
+ci-tb-small ci-tb-large: ci-tblib
+ci-tblib:
+	@$(MAKE) --no-print-directory $(BUILD)/tb/libtbc.a $(BUILD)/tb/flags > $(BUILD)/ci/tblib.log 2>&1 || true
 
-$(addprefix ci-,$(CI_STAGES)): ci-%:
+# A failed testbench build shows up as the failing tests of its build
+$(addprefix ci-,$(CI_STAGES) $(addprefix tb-,$(BUILDS))): ci-%:
 	@t0=$$(date +%s); $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; \
-	echo $$? > $(BUILD)/ci/$*.status; echo $$(( $$(date +%s) - t0 )) > $(BUILD)/ci/$*.time
+	echo $$? > $(BUILD)/ci/$*.status; echo $$(( $$(date +%s) - t0 )) > $(BUILD)/ci/$*.time; \
+	times > $(BUILD)/ci/$*.times; tail -1 $(BUILD)/ci/$*.times | tr 'ms' '  ' | \
+	  awk '{ printf "%d\n", $$1 * 60 + $$2 + $$3 * 60 + $$4 + 0.5 }' > $(BUILD)/ci/$*.cpu
 
 # LINT
 

@@ -483,11 +483,17 @@ Continuous integration
 ----------------------
 
 ``make ci`` runs six stages side by side, each into its own log in
-``build/ci``: lint, elab, formal, test, coverage and mutants. Both top-level
-testbenches are built first, because the test stage and the mutant copies
-start from them, and coverage waits for the test stage. Every stage runs
-even when another fails. The closing line counts the tests and adds one
-failure for every other stage that failed.
+``build/ci``: lint, elab, formal, test, coverage and mutants. The two
+top-level testbenches are built alongside lint, elab and formal. The mutant
+copies start as soon as the small testbench is built, because every mutant
+row runs on the small build or a unit bench, and the test stage waits for
+both builds. Coverage waits for the test stage. Every stage runs even when
+another fails. The closing line counts the tests and adds one failure for
+every other stage that failed.
+
+Each stage reports its wall time and the CPU time (user and system) of
+everything it ran, and ``make ci`` prints their sum. The sum divided by the
+core count is a lower bound on the wall time of a machine with fewer cores.
 
 ``JOBS`` is the number of cores, capped at one per 3 GB of memory. A stage
 uses up to ``JOBS`` processes, so on a small machine the stages share the
@@ -541,6 +547,15 @@ passed and 0 failed. The Verilator build of the large testbench took about
 20 minutes of it and ``make mutants`` 36, of which M09 alone took 20 on the
 large build before the row moved to the small build. The run has not been
 timed on 2 cores.
+
+The large testbench is the most expensive build. Verilator 5.052 writes the
+code of every engine instance separately, and tbr_list indexes its merge
+registers with ``ab_slot()`` in continuous assignments, so each list
+evaluates its merge plan in every cycle. The large build's C++ is 445 MB in
+605 files, 392 MB of it engine code. We compiled 34 of these files at
+``-O0`` and scaled by size, which gives about 1,900 CPU seconds for the
+compilation, on top of about 300 for Verilator itself. ``make tb-small``
+took 420 CPU seconds at ``JOBS=2`` for 69 MB of C++.
 
 Accuracy
 ========

@@ -139,7 +139,7 @@ tbr_disp (+115 ps), tbr_srch (+250 ps, before the merge retiming) and tbr_egr
 - The syntheses of tbr_qr and tbr_llr were stopped before they ended, so these units have no timing figure either.
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.
-- `.ci/run` took 56 minutes on this machine's 8 cores, against the half-hour aim. The large testbench's Verilator build alone takes about 20 minutes of it, and `make mutants` 36, of which one row (M09, since moved to the small build) took 20. The run has not been timed on 2 cores, so it is not known whether CI stays inside 120 minutes on a 2-core machine.
+- `.ci/run` took 56 minutes on this machine's 8 cores, against the half-hour aim, and `make ci` has not been timed to its end on 2 cores, so it is not known whether CI stays inside 120 minutes there. A large part of it is the compilation of the large testbench. Verilator writes 445 MB of C++ for it, 392 MB of which are sixteen per-instance copies of the engine code, because tbr_list indexes its merge registers with `ab_slot()` in continuous assignments, so the merge plan is evaluated in every cycle instead of at elaboration. Compiling that C++ takes about 1,900 CPU seconds (estimated from 34 of its 605 files), and `make tb-small` takes 420 (JOBS=2). `make ci` prints the wall and CPU time of every stage.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_step bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (141 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.

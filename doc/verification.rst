@@ -555,7 +555,10 @@ evaluates its merge plan in every cycle. The large build's C++ is 445 MB in
 605 files, 392 MB of it engine code. We compiled 34 of these files at
 ``-O0`` and scaled by size, which gives about 1,900 CPU seconds for the
 compilation, on top of about 300 for Verilator itself. ``make tb-small``
-took 420 CPU seconds at ``JOBS=2`` for 69 MB of C++.
+took 420 CPU seconds at ``JOBS=2`` for 69 MB of C++. In the 8-core run
+the 47 short top-level tests used 3,418 CPU seconds by their own reports,
+3,216 of them in the 27 tests of the large build, and the proofs of
+``make formal`` took 1,457 seconds in sum.
 
 Accuracy
 ========

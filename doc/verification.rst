@@ -11,7 +11,10 @@ solver: a register that is never written starts at any value and keeps it, so
 the proof covers every choice.
 
 ``make formal`` runs every proof, two at a time (``FORMAL_JOBS``), and fails
-when any proof fails, is undecided or runs past its 30-minute time-out.
+when any proof fails, is undecided or runs past its limit. The limit is 30
+minutes of CPU time for each process of a proof (``FORMAL_TIMEOUT``), so
+that a proof sharing its core with other CI stages is not cut short, and an
+hour of wall time (``FORMAL_WALL_LIMIT``) for a proof that hangs.
 Yosys takes only one-expression assertions, so every property is written
 twice in its harness, once in that form under ``FORMAL`` and once as
 concurrent SVA. ``make test-formal-sva`` builds the same harnesses in

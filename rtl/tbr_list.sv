@@ -254,22 +254,25 @@ module tbr_list
       if (ab_pad(1, pos)) begin : g_pad2
         assign in2[pos] = pad_cand;
       end else begin : g_live2
-        assign live1[ab_slot(1, pos)] = out1[pos];
-        assign in2[pos]               = s2_r[ab_slot(1, pos)];
+        localparam int SLOT = ab_slot(1, pos);
+        assign live1[SLOT] = out1[pos];
+        assign in2[pos]    = s2_r[SLOT];
       end
 
       if (ab_pad(2, pos)) begin : g_pad3
         assign in3[pos] = pad_cand;
       end else begin : g_live3
-        assign live2[ab_slot(2, pos)] = out2[pos];
-        assign in3[pos]               = s3_r[ab_slot(2, pos)];
+        localparam int SLOT = ab_slot(2, pos);
+        assign live2[SLOT] = out2[pos];
+        assign in3[pos]    = s3_r[SLOT];
       end
 
       if (ab_pad(3, pos)) begin : g_pad4
         assign in4[pos] = pad_cand;
       end else begin : g_live4
-        assign live3[ab_slot(3, pos)] = out3[pos];
-        assign in4[pos]               = s4_r[ab_slot(3, pos)];
+        localparam int SLOT = ab_slot(3, pos);
+        assign live3[SLOT] = out3[pos];
+        assign in4[pos]    = s4_r[SLOT];
       end
     end
 

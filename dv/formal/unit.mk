@@ -58,7 +58,11 @@ FORMAL_SVA_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing
 	--build-jobs 2 -j 2 +define+TBR_BUILD_SMALL --top-module tbr_fv_tb -CFLAGS -O0
 
 FORMAL_JOBS ?= 2
+# The limit is on each process's CPU time, because on a small machine the
+# proofs share their cores with the other CI stages. The wall-clock limit only
+# stops a proof that hangs without using the CPU.
 FORMAL_TIMEOUT ?= 1800
+FORMAL_WALL_LIMIT ?= 3600
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
 formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 
@@ -79,10 +83,11 @@ formal:
 
 $(BUILD)/formal/%.result: FORCE
 	@t0=$$(date +%s); \
-	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/$* \
-	  dv/formal/$(call formal_field,$*,2).sby $(call formal_field,$*,3) > $(BUILD)/formal/$*.log 2>&1; \
+	(ulimit -t $(FORMAL_TIMEOUT); TMPDIR=/tmp timeout $(FORMAL_WALL_LIMIT) $(SBY) -f -d $(BUILD)/formal/$* \
+	  dv/formal/$(call formal_field,$*,2).sby $(call formal_field,$*,3)) > $(BUILD)/formal/$*.log 2>&1; \
 	rc=$$?; result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -1); \
 	[ -n "$$result" ] || result=ERROR; [ $$rc -eq 124 ] && result=TIMEOUT; \
+	grep -q 'CPU time limit\|SIGXCPU' $(BUILD)/formal/$*.log && result=TIMEOUT; \
 	[ $$rc -eq 0 ] || [ "$$result" != PASS ] || result=ERROR; \
 	printf '%-7s %-16s %4ss  (%s)\n' "$$result" "$*" "$$(( $$(date +%s) - t0 ))" \
 	  "$(BUILD)/formal/$*.log" > $@

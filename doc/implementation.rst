@@ -105,71 +105,77 @@ register to register only):
 Unit      Cells   Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal WC  Result
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
 tbr_cmd   9019    1589   0       236.5     399.3     38.4     -6.5     1982.5       pass
-tbr_ing   31609   5603   0       963.2     1307.2    37.8     -6.8     1787.2       pass
-tbr_irc                                                                             fail, see below
+tbr_ing   32208   5603   0       982.1     1316.9    37.8     -6.8     1795.7       pass
+tbr_irc   728361  54108  22      646.1     1408.4    0.0      -6.8     646.1        pass
 tbr_qr                                                                              not finished
 tbr_rot   100066  13986  8       1091.6    1438.1    0.0      0.0      1091.6       pass
 tbr_disp  37391   6230   14      114.8     336.6     0.0      -6.4     1357.1       pass
-tbr_srch  187727  35552  0       250.2     400.7     55.4     1.9      1138.2       pass
-tbr_llr                                                                             not finished
+tbr_srch  149726  29849  0       229.4     391.1     64.9     5.5      1072.6       pass
+tbr_llr   261757  19334  0       -523.1    34.0      37.8     -6.8     1167.3       fail
 tbr_egr   24538   3452   12      301.9     425.9     0.0      -6.4     1383.9       pass
 ========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
 
-All rows come from one ``make synth-units`` run. Its tbr_srch row is the engine
-before the merge retiming that the search note describes, whose own figures
-are given there (``make synth-engine``, ``make place-engine``). Since tbr_ing registers its
-descriptor pop, its worst path starts at ``i_abort`` and holds 963 ps. Before,
-it was 26 ps from ``i_s_tdata`` to ``o_desc_pop``. The smallest margin is now
-in tbr_disp, 115 ps from ``i_epoch`` to ``o_search``, a path that is
-combinational through the unit and therefore carries both port budgets.
+The rows come from one ``make synth-units`` run on the present RTL, with
+tbr_irc synthesized in the same folder beside it. The tbr_srch row is the
+retimed engine under the unit settings. The search note gives its figures
+under ``make synth-engine`` and ``make place-engine``. The fast-corner hold
+figures are before placement, where no hold repair has run.
+
+- tbr_llr fails by 523 ps at the slow corner on the path from
+  ``i_result_valid`` to ``o_result_ready``. The 17-way result selection
+  decides the grant combinationally from every requester's valid, so the
+  path runs through the unit and carries both 40% port budgets. Its
+  register to register paths hold 1,167 ps. The grant is to be registered,
+  and that change has not been made.
+- tbr_irc holds 728,361 cells, of which the two ``tbr_irc_apply`` instances
+  and the factor pipeline are most. Its worst path, from the read pointer of
+  the RE wait buffer into the product registers of the RE multipliers, holds
+  646 ps. The wait buffer sits on four fakeregfile macros.
+- tbr_qr had not left Yosys when these figures were taken. After 2.5 hours
+  it was mapping its 228 CORDIC stages with ABC one module at a time, at
+  about 40 seconds a module, with 107 done.
+- The smallest passing margin is in tbr_disp, 115 ps from ``i_epoch`` to
+  ``o_search``, a path that is combinational through the unit and therefore
+  also carries both port budgets. Since tbr_ing registers its descriptor
+  pop, its worst path starts at ``i_abort`` and holds 982 ps.
 
 The engine's worst path runs from ``i_epoch`` to ``o_load_ready``, which is
 combinational inside the engine. At the top it starts at the epoch register
 in tbr_cmd and ends in tbr_disp, so it is one of the links to watch in the
 whole-design figure. The engine's worst register to register path, inside
-the expansion, holds 1138 ps at the slow corner.
+the expansion, holds 1,073 ps at the slow corner.
 
-tbr_llr could not be synthesized as it was. Its pipeline stages were
-declared as unpacked arrays, which Yosys infers as memories, and the flow
-refuses a memory above 4,096 bits (one of them held 6,144). The stages are
-now packed arrays, so they map to flops like every other pipeline register.
-The unit bench (``make test-llr``) passes in both builds after the change.
+Yosys took 15 minutes for the engine and for tbr_rot, an hour for tbr_llr,
+89 minutes for tbr_irc (one core, most of it in ABC) and 2 to 4 minutes for
+each of the other units, on a machine shared with other jobs. tbr_qr is the
+long pole, because the slang front end gives each of its 228 CORDIC stage
+instances its own module and ABC maps every one apart.
 
-Whole-design synthesis has not yet run to the end with this flow. Its first
-attempt stopped on tbr_llr as above. The unit parts of that attempt also
-showed the times involved on a loaded machine: the engine took 28 minutes in
-Yosys, tbr_rot 35 (13 on a quieter machine), and tbr_qr and the present
-tbr_irc were still in Yosys after 35 and 27 minutes when they were stopped.
-The whole design is to be synthesized once tbr_irc synthesizes.
+tbr_llr could not be synthesized at first. Its pipeline stages were declared
+as unpacked arrays, which Yosys infers as memories, and the flow refuses a
+memory above 4,096 bits (one of them held 6,144). The stages are now packed
+arrays, so they map to flops like every other pipeline register.
 
-In the large build the reorder buffers of tbr_egr sit on twelve
-fakeregfile macros and the wait buffer of tbr_rot on eight, and tbr_disp
-holds fourteen. The check of the tbr_irc wait buffer is part of the
-unfinished runs.
+In the large build the reorder buffers of tbr_egr sit on twelve fakeregfile
+macros, the wait buffer of tbr_rot on eight and that of tbr_irc on four, and
+tbr_disp holds fourteen.
 
-``make synth-unit UNIT=tbr_irc`` failed in both of its runs, so tbr_irc has
-no timing figure yet. Neither failure comes from the present RTL.
+Whole-design synthesis has not run to the end. Its first attempt stopped on
+tbr_llr as above, and its second waited on tbr_irc. The third has
+synthesized the top shell and written the engine's abstract view, and waits
+on tbr_qr. The two earlier ``make synth-unit UNIT=tbr_irc`` runs did not
+fail on the RTL:
 
 - The first run stopped after 91 seconds, when Yosys crashed (signal 11) in
   the first OPT_CLEAN of the fine synthesis pass. The kernel log shows the
   fault on a call instruction writing just below the stack pointer, so Yosys
   ran out of its 8 MB stack. That run read the revision before the
-  bit-length search became a halving tree. The present RTL has passed that
-  point in both runs since.
+  bit-length search became a halving tree.
 - The second run stopped after 14 minutes, when ABC failed with status F
-  while mapping ``tbr_irc_apply`` of the H columns. Yosys prints the raw wait
-  status of its ABC process in hex, so F means that ABC was ended by SIGTERM
-  from outside the flow. A crash inside ABC reads B (SIGSEGV), and a kill by
-  the kernel for lack of memory reads 9. We checked these codes by signalling
-  the ABC process of a small design. ABC maps the same module to the end.
-
-``make synth-unit UNIT=tbr_irc_apply`` synthesizes the module on its own with
-the settings of the unit runs and passes. It has 83,069 cells and 3,084
-flops. The worst setup path at the slow corner runs from ``i_x`` into the
-product registers with 43.4 ps to spare under the 40% port budget, and the
-worst register to register path holds 1,100.8 ps. The run took 14 minutes
-on one core, about 10 of them in ABC. tbr_irc holds two instances of this
-module, so its own run spends about 20 minutes of ABC on them alone.
+  while mapping ``tbr_irc_apply``. Yosys prints the raw wait status of its
+  ABC process in hex, so F means that ABC was ended by SIGTERM from outside
+  the flow. A crash inside ABC reads B (SIGSEGV), and a kill by the kernel
+  for lack of memory reads 9.
 
 Layout
 ------
@@ -218,10 +224,9 @@ unknown.
 Not run
 -------
 
-- ``make synth`` on the whole large build, stopped as described above.
-- ``make synth-unit`` to the end for tbr_irc, tbr_qr and tbr_llr. The
-  present tbr_irc was left out of the last ``make synth-units`` run, and
-  tbr_qr and tbr_llr were still in Yosys when these figures were taken.
+- ``make synth`` on the whole large build, which waits on tbr_qr as
+  described above.
+- ``make synth-unit UNIT=tbr_qr`` to the end.
 - ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
   than tbr_cmd.
 - The synthesized netlist in a top-level test. Only the reset check of one

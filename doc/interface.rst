@@ -174,22 +174,22 @@ rule that fails gives the reject code, the descriptor is not queued,
 descriptor that passes every rule is appended to the carrier's queue and
 ``PUSH_STATUS`` reads 0.
 
-====  =================  =====================================================
-Code  Name               Rule that fails
-====  =================  =====================================================
-2     ``REJ_SYMBOL``     symbol above 13
-3     ``REJ_NUM_RE``     num_re is 0 or above 3276
-4     ``REJ_SC_RANGE``   first_sc + num_re above 3276
-5     ``REJ_LAYERS``     layers is 0 or above the build maximum
-6     ``REJ_RX``         rx below 2 or above 4
-7     ``REJ_LAYERS_RX``  layers above rx
-8     ``REJ_QAM``        qam not 2, 4, 6, 8 or 10, or above the build maximum
-9     ``REJ_GROUP``      group is 0 or above 16
-10    ``REJ_GROUP_DIV``  group does not divide num_re
-11    ``REJ_LIST``       list is 0 or above the build maximum
-12    ``REJ_CAP``        cap is 0 or above 64
-1     ``REJ_QUEUE_FULL`` the carrier's queue already holds 8 descriptors
-====  =================  =====================================================
+====  ==================  =====================================================
+Code  Name                Rule that fails
+====  ==================  =====================================================
+2     ``REJ_SYMBOL``      symbol above 13
+3     ``REJ_NUM_RE``      num_re is 0 or above 3276
+4     ``REJ_SC_RANGE``    first_sc + num_re above 3276
+5     ``REJ_LAYERS``      layers is 0 or above the build maximum
+6     ``REJ_RX``          rx below 2 or above 4
+7     ``REJ_LAYERS_RX``   layers above rx
+8     ``REJ_QAM``         qam not 2, 4, 6, 8 or 10, or above the build maximum
+9     ``REJ_GROUP``       group is 0 or above 16
+10    ``REJ_GROUP_DIV``   group does not divide num_re
+11    ``REJ_LIST``        list is 0 or above the build maximum
+12    ``REJ_CAP``         cap is 0 or above 64
+1     ``REJ_QUEUE_FULL``  the carrier's queue already holds 8 descriptors
+====  ==================  =====================================================
 
 A queued descriptor becomes visible to the input parser in the cycle after
 the access that pushed it completes. A header beat of the same carrier that

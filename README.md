@@ -127,16 +127,17 @@ those rows were not measured again after the merge.
 | `make ci` on this machine | 120 minutes on 2 cores | 56 minutes on 8 cores (`.ci/run` on a clean clone, 55 passed, 0 failed); not measured on 2 cores | `.ci/run` |
 
 Per-unit synthesis of the large build (`make synth-units`) passes at the slow
-corner for tbr_cmd (+237 ps), tbr_ing (+963 ps), tbr_rot (+1,092 ps),
-tbr_disp (+115 ps), tbr_srch (+250 ps, before the merge retiming) and tbr_egr
-(+302 ps), with the reorder and wait buffers on fakeregfile macros.
+corner for tbr_cmd (+237 ps), tbr_ing (+982 ps), tbr_irc (+646 ps), tbr_rot
+(+1,092 ps), tbr_disp (+115 ps), tbr_srch (+229 ps) and tbr_egr (+302 ps),
+with the reorder and wait buffers on fakeregfile macros. tbr_llr fails
+(-523 ps) and tbr_qr has not finished, as the known issues say.
 `doc/implementation.rst` has the details.
 
 ## Known issues
 
-- Whole-design synthesis (`make synth`) has not run to the end. The flow now synthesizes each unit apart and times the engines through one abstract view, but it has only been tried on a stand-in with five engines, because tbr_irc had not synthesized.
-- `make synth-unit UNIT=tbr_irc` has not run to the end, so tbr_irc has no timing figure. Its first attempt overflowed the Yosys stack on an earlier revision, and in the second the ABC process for tbr_irc_apply was ended from outside (SIGTERM). `make synth-unit UNIT=tbr_irc_apply` passes on its own.
-- The syntheses of tbr_qr and tbr_llr were stopped before they ended, so these units have no timing figure either.
+- Whole-design synthesis (`make synth`) has not run to the end. Its third attempt has synthesized every unit but tbr_qr, the top shell and the engine's abstract view, and waits on tbr_qr.
+- `make synth-unit UNIT=tbr_qr` has not finished. After 2.5 hours Yosys was still mapping the 228 CORDIC stage modules with ABC one at a time, 107 of them done, because the slang front end gives every stage instance its own module.
+- tbr_llr misses timing at the unit level by 523 ps at the slow corner (`make synth-unit UNIT=tbr_llr`), on the combinational path from `i_result_valid` to `o_result_ready` through the 17-way result selection, which carries both 40% port budgets. The grant is to be registered.
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.
 - `.ci/run` took 56 minutes on this machine's 8 cores, against the half-hour aim, and `make ci` has not been timed to its end on 2 cores, so it is not known whether CI stays inside 120 minutes there. A large part of it is the compilation of the large testbench. Verilator writes 445 MB of C++ for it, 392 MB of which are sixteen per-instance copies of the engine code, because tbr_list indexes its merge registers with `ab_slot()` in continuous assignments, so the merge plan is evaluated in every cycle instead of at elaboration. Compiling that C++ takes about 1,900 CPU seconds (estimated from 34 of its 605 files), and `make tb-small` takes 420 (JOBS=2). `make ci` prints the wall and CPU time of every stage.

@@ -454,9 +454,9 @@ once plain and once with coverage, costs more, so ``make test`` runs the
 instrumented build. ``COVERAGE=0`` gives a plain build for quicker
 iteration.
 
-We ran ``make coverage`` after the 39 short top-level tests of both builds,
-which all passed, with the QR, engine and LLR benches. The long tests were
-not run with coverage.
+We ran ``make coverage`` in the 2-core CI run described below, after the
+short top-level tests of both builds, which all passed, and with the QR,
+engine and LLR benches. The long tests were not run with coverage.
 
 .. list-table::
    :header-rows: 1
@@ -466,21 +466,22 @@ not run with coverage.
      - Hit
      - Coverage
    * - RTL lines, after exclusions
-     - 2,930 of 2,936
-     - 99.8%
+     - 3,089 of 3,102
+     - 99.6%
    * - RTL branches, after exclusions
-     - 746 of 753
-     - 99.1%
+     - 854 of 864
+     - 98.8%
    * - Cover points of the test plan
      - 69 of 69
      - 100%
 
 The lines still missed are an abort that arrives during a close-out or
-between a header and its queue lookup in tbr_ing, and one entry of the
-reciprocal square root table. The branches still missed are those aborts, a
-refund in tbr_disp_pool for the slot looked up in the same cycle, and the
-reciprocal clamp in tbr_irc_factor. ``build/cov/gaps.txt`` lists them by
-line.
+between a header and its queue lookup in tbr_ing, the reciprocal clamp in
+tbr_irc_factor, the output saturation of the whitening scale in
+tbr_irc_scale, a zero operand of the bit-length step in tbr_qr_out and one
+entry of the reciprocal square root table. The only other branch missed is a
+refund in tbr_disp_pool for the slot looked up in the same cycle.
+``build/cov/gaps.txt`` lists them by line.
 
 Continuous integration
 ----------------------
@@ -503,65 +504,56 @@ uses up to ``JOBS`` processes, so on a small machine the stages share the
 cores instead of waiting for each other. The unit benches build with two
 jobs each and run ``JOBS / 2`` at a time.
 
-We could not time ``make ci`` end to end. Both runs, one on all 8 cores and
-one on 2 (``taskset -c 0,1``), were still waiting in the shared long-run
-queue when this work ended. The stages were timed one at a time at
-``JOBS=2`` on the shared 8-core machine instead. That machine was heavily
-loaded, so the CPU times below are a better guide than the wall times.
+The large testbench used to be the most expensive build. tbr_list indexed
+its merge registers with ``ab_slot()`` inside continuous assignments, and
+Verilator 5.052 evaluated that merge plan in every cycle, in a separate copy
+for each engine instance. The slots are now elaboration constants
+(``localparam``). The large build's C++ fell from 445 MB to 100 MB, its
+compilation from about 2,200 CPU seconds (estimated from 34 of its files) to
+the figure below, and the large build's ``smoke`` test from 31 to 6 CPU
+seconds. The merge logic itself is unchanged, because the function's value
+was already a constant.
+
+Measured with ``.ci/run`` on a clean clone, pinned to two cores of this
+machine (``taskset -c 0,1``, so ``JOBS=2``) while the other six cores ran a
+synthesis job:
 
 .. list-table::
    :header-rows: 1
    :widths: 50 25 25
 
-   * - Stage, as run
-     - CPU time
+   * - Stage
      - Wall time
+     - CPU time
    * - ``make lint``
-     - 0.7 min
-     - 1.9 min
+     - 2.4 min
+     - 0.6 min
    * - ``make elab``
-     - 8.2 min
-     - 10.6 min
-   * - ``make formal``
-     - 2.6 min
-     - 2.8 min
-   * - Unit benches of ``make test``
+     - 12.6 min
+     - 4.0 min
+   * - ``make formal`` (28 proofs)
+     - 50.5 min
+     - 29.8 min
+   * - ``make tb-small`` (ahead of the test stage)
      - 7.1 min
-     - 13.7 min
-   * - Both top-level testbenches, with coverage
-     - 11.6 min
-     - 16.3 min
-   * - The 39 short top-level tests
-     - 12.2 min
-     - 27.5 min
-   * - ``make coverage`` (unit benches with coverage, report)
-     - 9.6 min
-     - 26.6 min
-   * - ``make mutants``, 26 rows at ``-j 3``, without M09
-     - 38.5 min
-     - 54.1 min
+     - 4.9 min
+   * - ``make tb-large`` (ahead of the test stage)
+     - 15.8 min
+     - 9.1 min
+   * - ``make test`` (unit benches and top-level tests)
+     - 36.3 min
+     - 24.9 min
+   * - ``make coverage``
+     - 10.9 min
+     - 8.9 min
+   * - ``make mutants`` (30 rows)
+     - 67.9 min
+     - 59.1 min
 
-These stages were timed one at a time on a loaded machine, before the
-whitening rework, the engine retiming and the new proofs were merged.
-
-The whole ``.ci/run`` on a clean clone then took 56 minutes on this
-machine's 8 cores (``make ci`` reports 3,372 s with ``JOBS=8``), with 55
-passed and 0 failed. The Verilator build of the large testbench took about
-20 minutes of it and ``make mutants`` 36, of which M09 alone took 20 on the
-large build before the row moved to the small build. The run has not been
-timed on 2 cores.
-
-The large testbench is the most expensive build. Verilator 5.052 writes the
-code of every engine instance separately, and tbr_list indexes its merge
-registers with ``ab_slot()`` in continuous assignments, so each list
-evaluates its merge plan in every cycle. The large build's C++ is 445 MB in
-605 files, 392 MB of it engine code. We compiled 34 of these files at
-``-O0`` and scaled by size, which gives about 1,900 CPU seconds for the
-compilation, on top of about 300 for Verilator itself. ``make tb-small``
-took 420 CPU seconds at ``JOBS=2`` for 69 MB of C++. In the 8-core run
-the 47 short top-level tests used 3,418 CPU seconds by their own reports,
-3,216 of them in the 27 tests of the large build, and the proofs of
-``make formal`` took 1,457 seconds in sum.
+``make ci`` reported 4,513 s (75 minutes) with ``JOBS=2`` on 2 cores and
+8,478 CPU seconds in all, and ended with 60 passed, 0 failed. The stages
+overlap, so their wall times add up to more than the whole. The mutant stage
+is the longest, and it starts as soon as the small testbench is built.
 
 Accuracy
 ========

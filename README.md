@@ -122,9 +122,9 @@ those rows were not measured again after the merge.
 | Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
 | Proofs | | 28 pass: 21 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 99.2% lines (3,125 of 3,149), 98.9% branches (861 of 871), 69 of 69 points | `make coverage` |
+| Line and branch coverage, cover points | 90%, every point | 99.6% lines (3,089 of 3,102), 98.8% branches (854 of 864), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
-| `make ci` on this machine | 120 minutes on 2 cores | 56 minutes on 8 cores (`.ci/run` on a clean clone, 55 passed, 0 failed); not measured on 2 cores | `.ci/run` |
+| `make ci` on this machine | 120 minutes on 2 cores | 75 minutes on 2 cores (`taskset -c 0,1`, JOBS=2, 8,478 CPU seconds; `.ci/run` on a clean clone, 60 passed, 0 failed) | `.ci/run` |
 
 Per-unit synthesis of the large build (`make synth-units`) passes at the slow
 corner for tbr_cmd (+237 ps), tbr_ing (+982 ps), tbr_irc (+646 ps), tbr_rot
@@ -140,7 +140,7 @@ with the reorder and wait buffers on fakeregfile macros. tbr_llr fails
 - tbr_llr misses timing at the unit level by 523 ps at the slow corner (`make synth-unit UNIT=tbr_llr`), on the combinational path from `i_result_valid` to `o_result_ready` through the 17-way result selection, which carries both 40% port budgets. The grant is to be registered.
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.
-- `.ci/run` took 56 minutes on this machine's 8 cores, against the half-hour aim, and `make ci` has not been timed to its end on 2 cores, so it is not known whether CI stays inside 120 minutes there. A large part of it is the compilation of the large testbench. Verilator writes 445 MB of C++ for it, 392 MB of which are sixteen per-instance copies of the engine code, because tbr_list indexes its merge registers with `ab_slot()` in continuous assignments, so the merge plan is evaluated in every cycle instead of at elaboration. Compiling that C++ takes about 1,900 CPU seconds (estimated from 34 of its 605 files), and `make tb-small` takes 420 (JOBS=2). `make ci` prints the wall and CPU time of every stage.
+- `.ci/run` takes 75 minutes on 2 cores of this machine, inside the 120-minute limit but over the half-hour aim. The mutant stage alone takes 68 minutes there, and the proofs 50.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_step bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (141 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.

@@ -85,15 +85,16 @@ mutants: tb-small
 # their sum over the stages, divided by the core count, bounds the wall time
 # on a smaller machine. The closing line counts the tests and, as failures,
 # any other stage that failed.
+CI_TIMES = echo "==== make $$stage ($$(cat $(BUILD)/ci/$$stage.time 2>/dev/null || echo ?) s, \
+  $$(cat $(BUILD)/ci/$$stage.cpu 2>/dev/null || echo ?) s CPU)"
+
 ci:
 	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/*; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(words $(CI_STAGES) $(BUILDS)) $(addprefix ci-,$(CI_STAGES)) || true; \
 	status=0; stages_failed=0; \
-	for stage in tb-small tb-large; do \
-	  echo "==== make $$stage ($$(cat $(BUILD)/ci/$$stage.time 2>/dev/null || echo ?) s, $$(cat $(BUILD)/ci/$$stage.cpu 2>/dev/null || echo ?) s CPU)"; \
-	done; \
+	for stage in $(addprefix tb-,$(BUILDS)); do $(CI_TIMES); done; \
 	for stage in $(CI_STAGES); do \
-	  echo "==== make $$stage ($$(cat $(BUILD)/ci/$$stage.time 2>/dev/null || echo ?) s, $$(cat $(BUILD)/ci/$$stage.cpu 2>/dev/null || echo ?) s CPU)"; \
+	  $(CI_TIMES); \
 	  cat $(BUILD)/ci/$$stage.log 2>/dev/null; \
 	  if [ "$$(cat $(BUILD)/ci/$$stage.status 2>/dev/null)" != 0 ]; then \
 	    echo "make $$stage failed"; status=1; \

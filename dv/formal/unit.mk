@@ -87,7 +87,6 @@ $(BUILD)/formal/%.result: FORCE
 	  dv/formal/$(call formal_field,$*,2).sby $(call formal_field,$*,3)) > $(BUILD)/formal/$*.log 2>&1; \
 	rc=$$?; result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -1); \
 	[ -n "$$result" ] || result=ERROR; [ $$rc -eq 124 ] && result=TIMEOUT; \
-	grep -q 'CPU time limit\|SIGXCPU' $(BUILD)/formal/$*.log && result=TIMEOUT; \
 	[ $$rc -eq 0 ] || [ "$$result" != PASS ] || result=ERROR; \
 	printf '%-7s %-16s %4ss  (%s)\n' "$$result" "$*" "$$(( $$(date +%s) - t0 ))" \
 	  "$(BUILD)/formal/$*.log" > $@

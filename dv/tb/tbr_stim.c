@@ -184,9 +184,9 @@ static void channel_beats(const stim_group *g, int group_index, int carrier) {
 }
 
 /* Upper triangle of n0 I + g g^H in squared input LSB after the block
- * exponent, like sigma squared in the header. The zero_pivot option clears one antenna's row and
- * column, so that its Cholesky pivot is exactly zero whatever the
- * arithmetic. */
+ * exponent, like sigma squared in the header. The zero_pivot option clears
+ * one antenna's row and column, so that its Cholesky pivot is exactly zero
+ * whatever the arithmetic. */
 static void covariance_beats(const stim_group *g, int rx, int group_index, int carrier) {
   static const int pairs[6][2] = {{0, 1}, {0, 2}, {0, 3}, {1, 2}, {1, 3}, {2, 3}};
   double scale = STIM_AMP * STIM_AMP;

@@ -488,27 +488,10 @@ task automatic test_robust();
       if (c == c1 && s == 5) err = ERR_OVERLONG;
       push_ok(c, d);
       send(c, d, err, err == ERR_TRUNCATE ? 5 : 3);
-      sizes[c].push_back(d.num_re * d.layers * d.qam);
+      sizes[c].push_back(packet_bytes_of(d));
     end
   drain();
-  for (int c = 0; c < CARRIERS; c++) begin
-    if (packet_sizes[c].size() != sizes[c].size())
-      error($sformatf(
-            "carrier %0d: %0d packets out, %0d descriptors",
-            c,
-            packet_sizes[c].size(),
-            sizes[c].size()
-            ));
-    foreach (packet_sizes[c][k])
-    if (k < sizes[c].size() && packet_sizes[c][k] != sizes[c][k])
-      error($sformatf(
-            "carrier %0d packet %0d: %0d bytes, descriptor gives %0d",
-            c,
-            k,
-            packet_sizes[c][k],
-            sizes[c][k]
-            ));
-  end
+  for (int c = 0; c < CARRIERS; c++) check_all_sizes(c, sizes[c]);
 endtask
 
 // CORNER CASES: boundary ties, cap before any leaf, one layer, clipped bits
@@ -690,6 +673,19 @@ function automatic void check_last_sizes(input int c, input int want[$]);
           packet_sizes[c][have-want.size()+k],
           want[k]
           ));
+endfunction
+
+// PACKET SIZES OF ONE CARRIER, ALL OF THEM IN ORDER
+function automatic void check_all_sizes(input int c, input int want[$]);
+  if (packet_sizes[c].size() != want.size())
+    error($sformatf(
+          "carrier %0d: %0d packets out, %0d descriptors", c, packet_sizes[c].size(), want.size()));
+  foreach (want[k])
+  if (k < packet_sizes[c].size() && packet_sizes[c][k] != want[k])
+    error(
+        $sformatf(
+        "carrier %0d packet %0d: %0d bytes, descriptor gives %0d", c, k, packet_sizes[c][k], want[k]
+        ));
 endfunction
 
 function automatic int packet_bytes_of(desc_s d);
@@ -1260,24 +1256,7 @@ task automatic b2b_check(input string label);
     if (value != b2b_framing[c])
       error($sformatf(
             "%s: carrier %0d CNT_FRAMING %0d, expected %0d", label, c, value, b2b_framing[c]));
-    if (packet_sizes[c].size() != b2b_sizes[c].size())
-      error($sformatf(
-            "%s: carrier %0d: %0d packets out, %0d descriptors",
-            label,
-            c,
-            packet_sizes[c].size(),
-            b2b_sizes[c].size()
-            ));
-    foreach (b2b_sizes[c][k])
-    if (k < packet_sizes[c].size() && packet_sizes[c][k] != b2b_sizes[c][k])
-      error($sformatf(
-            "%s: carrier %0d packet %0d: %0d bytes, descriptor gives %0d",
-            label,
-            c,
-            k,
-            packet_sizes[c][k],
-            b2b_sizes[c][k]
-            ));
+    check_all_sizes(c, b2b_sizes[c]);
   end
 endtask
 

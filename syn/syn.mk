@@ -8,6 +8,13 @@ UNIT ?= tbr_egr
 # Largest first, so the parallel parts of a whole-design run end together
 SYN_UNITS := tbr_srch tbr_irc tbr_qr tbr_rot tbr_llr tbr_disp tbr_egr tbr_ing tbr_cmd
 
+# Units mapped with the flow's ABC area script (one mapping pass and gate
+# sizing) instead of its speed script (five restructuring and mapping rounds).
+# They are wide adder arrays with much setup slack, and the speed script spent
+# hours on them: 26 s against 9 s for one tbr_qr CORDIC stage, which tbr_qr has
+# 228 of. Their timing is still checked at both corners like every unit's.
+SYN_AREA_UNITS := tbr_qr tbr_irc
+
 # RAM wrappers that must land on fakeregfile macros, per synthesized top
 MACRO_OWNERS_tbr_top := u_egr u_rot*u_wait u_irc*u_wait
 MACRO_OWNERS_tbr_egr := g_carrier
@@ -26,7 +33,8 @@ LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_disp:g_engine.u_srch g_engine.u_srch:
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   make --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk TBR_ROOT=$(CURDIR) \
-  WORK_HOME=$(abspath $(1)) DESIGN_NAME=$(2) TBR_BUILD=$(3) NUM_CORES=$(SYN_CORES)
+  WORK_HOME=$(abspath $(1)) DESIGN_NAME=$(2) TBR_BUILD=$(3) NUM_CORES=$(SYN_CORES) \
+  $(if $(filter $(2),$(SYN_AREA_UNITS)),ABC_AREA=1)
 
 # Arguments: work folder, top module, build, stage, and for a linked design
 # the netlist to time instead of the flow's database and the views of its

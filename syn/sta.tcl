@@ -167,8 +167,9 @@ proc record_worst { kind label args } {
   return 1
 }
 
-# The pins of a block instance stand for its registers.
-set block_names [concat {*}[dict values $block_insts]]
+# The pins of a block instance stand for its registers. The database gives
+# the instance names escaped (g_engine\[0\].u_srch), the pins plain.
+set block_names [lmap name [concat {*}[dict values $block_insts]] {string map {\\ ""} $name}]
 set block_starts {}
 set block_ends {}
 dict for {name insts} $block_insts {

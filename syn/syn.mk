@@ -67,11 +67,14 @@ ENGINE_VIEWS = TBR_BLOCK_LEFS=$(ABSTRACT_DIR)/tbr_srch.lef \
   TBR_BLOCK_LIBS_WC=$(ABSTRACT_DIR)/tbr_srch_WC.lib TBR_BLOCK_LIBS_BC=$(ABSTRACT_DIR)/tbr_srch_BC.lib \
   TBR_BLOCK_SUMMARIES=tbr_srch=$(abspath $(ENGINE_DIR))/synth.summary
 
+# The top shell keeps the units' local parameters on its black-box instances,
+# and OpenSTA's Verilog reader refuses a named parameter override, so the
+# overrides are dropped before linking. The units have no parameter ports.
 synth:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SYN_JOBS) \
 	  synth-engine-abstract $(addprefix synth-part-,$(LINKED_UNITS)) synth-top-shell
-	cat $(TOP_RESULTS)/1_2_yosys.v $(foreach unit,$(LINKED_UNITS),$(call part_netlist,$(unit))) \
-	  > $(TOP_RESULTS)/1_2_linked.v
+	perl -0pe 's/ #\(\n(?:[ \t]*\.\w+\([^()\n]*\),?\n)*[ \t]*\) / /g' $(TOP_RESULTS)/1_2_yosys.v | \
+	  cat - $(foreach unit,$(LINKED_UNITS),$(call part_netlist,$(unit))) > $(TOP_RESULTS)/1_2_linked.v
 	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth,1_2_linked.v,$(ENGINE_VIEWS))
 
 synth-part-%:

@@ -118,44 +118,60 @@ module tbr_llr
   assign advance = !valid_r[LAST] || fifo_ready;
 
   // ARBITRATION
+  // The port owner is chosen a cycle ahead, so the readies and the record
+  // select come from flops and no input reaches a ready combinationally.
   logic [REQUESTERS-1:0] request;
-  logic [REQUESTERS-1:0] grant;
-  logic [     REQ_W-1:0] grant_index;
-  logic                  granted;
-  logic [     REQ_W-1:0] last_grant_r;
+  logic [REQUESTERS-1:0] owner_r;  // one-hot, zero until the first choice
+  logic [REQUESTERS-1:0] after_r;  // requesters after the owner in turn
+  logic [     REQ_W-1:0] owner_index_r;
+  logic [REQUESTERS-1:0] accept;
+  logic [REQUESTERS-1:0] grant;  // transfers of this cycle
+  logic [REQUESTERS-1:0] later;
+  logic [REQUESTERS-1:0] earlier;
+  logic [REQUESTERS-1:0] first_later;
+  logic [REQUESTERS-1:0] first_earlier;
+  logic [REQUESTERS-1:0] owner_nxt;
+  logic [     REQ_W-1:0] owner_index_nxt;
+  logic                  owner_requests;
+  logic                  move;
 
-  assign request = {i_bypass_valid, i_result_valid};
+  assign request        = {i_bypass_valid, i_result_valid};
+  assign accept         = advance ? owner_r : '0;
+  assign grant          = accept & request;
 
-  // Round-robin, starting after the requester granted last
+  assign o_result_ready = accept[NUM_ENGINES-1:0];
+  assign o_bypass_ready = accept[NUM_ENGINES];
+
+  // Next owner, round-robin from the one after the owner
+  assign later          = request & after_r;
+  assign earlier        = request & ~after_r & ~owner_r;
+  assign first_later    = later & (~later + 1'b1);
+  assign first_earlier  = earlier & (~earlier + 1'b1);
+  assign owner_nxt      = (later != '0) ? first_later : first_earlier;
+  assign owner_requests = (request & owner_r) != '0;
+
   always_comb begin
-    logic [REQ_W:0] candidate;
-    grant_index = '0;
-    granted     = 1'b0;
-    for (int offset = REQUESTERS; offset >= 1; offset--) begin
-      candidate = {1'b0, last_grant_r} + (REQ_W + 1)'(offset);
-      if (candidate >= (REQ_W + 1)'(REQUESTERS)) begin
-        candidate = candidate - (REQ_W + 1)'(REQUESTERS);
-      end
-      if (request[candidate[REQ_W-1:0]]) begin
-        grant_index = candidate[REQ_W-1:0];
-        granted     = 1'b1;
+    owner_index_nxt = '0;
+    for (int index = 0; index < REQUESTERS; index++) begin
+      if (owner_nxt[index]) begin
+        owner_index_nxt = owner_index_nxt | REQ_W'(index);
       end
     end
   end
 
-  always_comb begin
-    grant = '0;
-    grant[grant_index] = granted && advance && i_rst_n;
-  end
-
-  assign o_result_ready = grant[NUM_ENGINES-1:0];
-  assign o_bypass_ready = grant[NUM_ENGINES];
+  // An owner that is offering keeps the port until it transfers, and an
+  // owner that streams alone keeps it after a transfer.
+  assign move = (owner_nxt != '0) && (advance || !owner_requests);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_grant_r <= REQ_W'(NUM_ENGINES);
-    end else if (granted && advance) begin
-      last_grant_r <= grant_index;
+      owner_r       <= '0;
+      after_r       <= '0;
+      owner_index_r <= REQ_W'(NUM_ENGINES);
+    end else if (move) begin
+      owner_r       <= owner_nxt;
+      after_r       <= ~(owner_nxt | (owner_nxt - 1'b1));
+      owner_index_r <= owner_index_nxt;
     end
   end
 
@@ -170,10 +186,10 @@ module tbr_llr
   logic                  stale;
   logic                  take;
 
-  assign from_bypass = (grant_index == REQ_W'(NUM_ENGINES));
+  assign from_bypass = (owner_index_r == REQ_W'(NUM_ENGINES));
 
   always_comb begin
-    pick = i_result[grant_index[ENGINE_W-1:0]];
+    pick = i_result[owner_index_r[ENGINE_W-1:0]];
     if (from_bypass) begin
       pick     = '0;
       pick.tag = i_bypass;
@@ -189,7 +205,7 @@ module tbr_llr
   end
 
   assign stale = !carrier_built || (pick.tag.epoch != current_epoch);
-  assign take  = granted && advance && i_rst_n && !stale;
+  assign take  = (grant != '0) && i_rst_n && !stale;
 
   // REFUND
   always_ff @(posedge i_clk) begin
@@ -590,9 +606,27 @@ module tbr_llr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_bypass_ready, o_result_ready}
   ));
-  a_ready_needs_valid :
+  a_owner_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((o_result_ready & ~i_result_valid) == '0) && (!o_bypass_ready || i_bypass_valid));
+    (owner_r == '0) || (owner_r == (REQUESTERS'(1) << owner_index_r)));
+
+  // A request left waiting, or an owner that offers again after its transfer,
+  // is taken in the next cycle that advances.
+  logic                  live_r;
+  logic                  left_r;
+  logic [REQUESTERS-1:0] granted_r;
+  logic                  transfer_due;
+
+  always_ff @(posedge i_clk) begin
+    live_r    <= i_rst_n;
+    left_r    <= (request & ~grant) != '0;
+    granted_r <= grant;
+  end
+
+  assign transfer_due = live_r && advance && (left_r || ((request & granted_r) != '0));
+
+  a_no_bubble :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) transfer_due |-> grant != '0);
   a_no_loss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r == in_flight_expected);
   a_refund_once :

@@ -45,6 +45,20 @@ module tbr_fv_llr
 
   m_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
+
+  // Offers stay up until taken
+  logic [NUM_ENGINES-1:0] result_held_r;
+  logic                   bypass_held_r;
+
+  always_ff @(posedge i_clk) begin
+    result_held_r <= i_rst_n ? (i_result_valid & ~result_ready) : '0;
+    bypass_held_r <= i_rst_n && i_bypass_valid && !bypass_ready;
+  end
+
+  m_result_hold :
+  assume property (@(posedge i_clk) !i_rst_n || (result_held_r & ~i_result_valid) == '0);
+  m_bypass_hold :
+  assume property (@(posedge i_clk) !i_rst_n || !bypass_held_r || i_bypass_valid);
 `endif
 
 endmodule

@@ -1,23 +1,29 @@
-// Fairness checker bound into tbr_llr: a held request is granted within NUM_ENGINES + 1 turns.
+// Fairness checker bound into tbr_llr: a held request waits for at most NUM_ENGINES transfers.
 module tbr_fv_llr_arb
   import tbr_pkg::*;
 #(
     localparam int REQUESTERS = NUM_ENGINES + 1,
     localparam int REQ_W = $clog2(REQUESTERS),
-    localparam int WAIT_W = $clog2(REQUESTERS + 1)
+    localparam int WAIT_W = $clog2(REQUESTERS + 2)
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
     input logic [REQUESTERS-1:0] request,
+    input logic [REQUESTERS-1:0] accept,
     input logic [REQUESTERS-1:0] grant,
     input logic                  advance
 );
 
-  logic [ REQ_W-1:0] pick_r;
-  logic [ REQ_W-1:0] pick;
-  logic [WAIT_W-1:0] wait_r;  // advancing cycles the pick has waited
-  logic              waiting;
-  logic              dropped_r;
+  logic [     REQ_W-1:0] pick_r;
+  logic [     REQ_W-1:0] pick;
+  logic [    WAIT_W-1:0] wait_r;  // advancing cycles the pick has waited
+  logic [    WAIT_W-1:0] passed_r;  // transfers of others while the pick waited
+  logic                  waiting;
+  logic                  dropped_r;
+  logic                  live_r;  // out of reset in the last cycle
+  logic                  left_r;  // a request went untaken in the last cycle
+  logic [REQUESTERS-1:0] granted_r;
+  logic                  due;
 
   // Never written, so the pick starts anywhere and stays there. Values past
   // the last requester fold back onto the first ones.
@@ -31,39 +37,67 @@ module tbr_fv_llr_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r    <= '0;
+      passed_r  <= '0;
       dropped_r <= 1'b0;
     end else begin
       if (!waiting) begin
-        wait_r <= '0;
-      end else if (advance) begin
-        wait_r <= wait_r + 1'b1;
+        wait_r   <= '0;
+        passed_r <= '0;
+      end else begin
+        if (advance) begin
+          wait_r <= wait_r + 1'b1;
+        end
+        if (grant != '0) begin
+          passed_r <= passed_r + 1'b1;
+        end
       end
       dropped_r <= waiting;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    live_r    <= i_rst_n;
+    left_r    <= (request & ~grant) != '0;
+    granted_r <= grant;
+  end
+
+  // A transfer is due after a request went untaken, and after a transfer
+  // whose requester offers again.
+  assign due = live_r && advance && (left_r || ((request & granted_r) != '0));
+
   // ASSERTIONS
+  // The progress bound is one above the fairness bound because the first
+  // choice after reset takes a cycle without a transfer.
 `ifdef FORMAL
   m_hold :
   assume property (@(posedge i_clk) !i_rst_n || !dropped_r || request[pick]);
 
   a_llr_fair :
-  assert property (@(posedge i_clk) !i_rst_n || wait_r <= WAIT_W'(NUM_ENGINES));
+  assert property (@(posedge i_clk) !i_rst_n || passed_r <= WAIT_W'(NUM_ENGINES));
+  a_llr_progress :
+  assert property (@(posedge i_clk) !i_rst_n || wait_r <= WAIT_W'(NUM_ENGINES + 1));
   a_llr_one_grant :
-  assert property (@(posedge i_clk) !i_rst_n || (grant & (grant - 1'b1)) == '0);
+  assert property (@(posedge i_clk) !i_rst_n || (accept & (accept - 1'b1)) == '0);
   a_llr_grant_request :
   assert property (@(posedge i_clk) !i_rst_n || (grant & ~request) == '0);
+  a_llr_rate :
+  assert property (@(posedge i_clk) !i_rst_n || !due || (grant != '0));
 `else
   m_hold :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) waiting |=> request[pick]);
 
   a_llr_fair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    waiting && advance |-> wait_r < WAIT_W'(NUM_ENGINES));
+    waiting && (grant != '0) |-> passed_r < WAIT_W'(NUM_ENGINES));
+  a_llr_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    waiting && advance |-> wait_r < WAIT_W'(NUM_ENGINES + 1));
   a_llr_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & (grant - 1'b1)) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (accept & (accept - 1'b1)) == '0);
   a_llr_grant_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~request) == '0);
+  a_llr_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) due |-> grant != '0);
 `endif
 
 endmodule

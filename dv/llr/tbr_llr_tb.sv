@@ -15,6 +15,7 @@ module tbr_llr_tb;
 `endif
   localparam int RANDOM_RECORDS = 6000;
   localparam int TIMEOUT = 200000;
+  localparam int BURST = 24;  // records per requester in each full-rate burst
 
   // CLOCK AND RESET
   logic i_clk;
@@ -314,7 +315,7 @@ module tbr_llr_tb;
   end
 
   // SCOREBOARD
-  llr_rec_t expected_queue        [$];
+  llr_rec_t expected_queue        [            $];
   logic     refund_expected;
   refund_t  refund_expected_value;
   int       errors;
@@ -329,6 +330,14 @@ module tbr_llr_tb;
   int       rank_seen;
   int       erased_seen;
   int       crowded_cycles;
+  int       idle_ready_cycles;
+
+  // Fairness and rate
+  int       passed                [NUM_ENGINES+1];  // transfers of others while an offer waits
+  int       worst_passed;
+  int       burst_takes;
+  int       burst_first;
+  int       burst_last;
 
   function automatic bit is_stale(input re_tag_t tag);
     if (int'(tag.carrier) >= NUM_CARRIERS) begin
@@ -373,6 +382,32 @@ module tbr_llr_tb;
       end
       if (any_taken) taken_count++;
       if ($countones({bypass_valid, result_valid}) > 1) crowded_cycles++;
+      if ((result_ready & ~result_valid) != '0 || (bypass_ready && !bypass_valid)) begin
+        idle_ready_cycles++;
+      end
+
+      // An offer sees at most NUM_ENGINES other transfers before its own
+      for (int r = 0; r <= NUM_ENGINES; r++) begin
+        logic offered;
+        logic taken;
+        offered = (r == NUM_ENGINES) ? bypass_valid : result_valid[r];
+        taken   = offered && ((r == NUM_ENGINES) ? bypass_ready : result_ready[r]);
+        if (taken) begin
+          if (passed[r] > NUM_ENGINES) begin
+            error($sformatf("requester %0d taken after %0d other transfers", r, passed[r]));
+          end
+          if (passed[r] > worst_passed) worst_passed = passed[r];
+          passed[r] = 0;
+        end else if (offered && any_taken) begin
+          passed[r]++;
+        end
+      end
+
+      if (any_taken) begin
+        if (burst_takes == 0) burst_first = cycle;
+        burst_last = cycle;
+        burst_takes++;
+      end
 
       refund_expected <= 1'b0;
       if (any_taken && is_stale(taken_result.tag)) begin
@@ -427,6 +462,10 @@ module tbr_llr_tb;
     rank_seen = 0;
     erased_seen = 0;
     crowded_cycles = 0;
+    idle_ready_cycles = 0;
+    worst_passed = 0;
+    burst_takes = 0;
+    passed = '{default: 0};
     compared = 0;
     stale_seen = 0;
     taken_count = 0;
@@ -452,6 +491,48 @@ module tbr_llr_tb;
     end
     repeat (20) @(posedge i_clk);
 
+    // Bursts at full rate must take one record a cycle from the first on
+    offer_percent = 100;
+    ready_percent = 100;
+    for (int requester = NUM_ENGINES; requester >= -1; requester--) begin
+      int records;
+      records = 0;
+      for (int n = 0; n < BURST; n++) begin
+        for (int r = 0; r <= NUM_ENGINES; r++) begin
+          if (requester == -1 || requester == r) begin
+            if (r == NUM_ENGINES) begin
+              bypass_queue.push_back(make_erased(1 + int'(draw(MAX_LAYERS)), random_qam()));
+            end else begin
+              engine_queue[r].push_back(make_result(1 + int'(draw(MAX_LAYERS)), random_qam(), PLAIN
+                                        ));
+            end
+            records++;
+            generated++;
+          end
+        end
+      end
+      burst_takes = 0;
+      while (cycle < TIMEOUT && burst_takes < records) begin
+        @(posedge i_clk);
+        cycle++;
+      end
+      if (burst_last - burst_first + 1 != records) begin
+        error($sformatf(
+              "burst of %0d records from requester %0d took %0d cycles",
+              records,
+              requester,
+              burst_last - burst_first + 1
+              ));
+      end
+      repeat (4) @(posedge i_clk);
+      cycle += 4;
+    end
+    while (cycle < TIMEOUT && expected_queue.size() != 0) begin
+      @(posedge i_clk);
+      cycle++;
+    end
+    repeat (20) @(posedge i_clk);
+
     if (taken_count != generated)
       error($sformatf("%0d of %0d records taken", taken_count, generated));
     if (expected_queue.size() != 0)
@@ -463,12 +544,15 @@ module tbr_llr_tb;
     if (rank_seen == 0) error("no rank-flagged RE was exercised");
     if (erased_seen == 0) error("no erased RE was exercised");
     if (crowded_cycles == 0) error("never more than one requester at once");
+    if (idle_ready_cycles == 0) error("no ready was seen without its valid");
     $display("%0d records, %0d compared, %0d stale, %0d cycles", generated, compared, stale_seen,
              cycle);
     $display("covered: %0d clipped bytes, %0d attenuated clipped bytes, %0d rank-flagged REs",
              clipped_seen, attenuated_seen, rank_seen);
     $display("covered: %0d erased REs, %0d cycles with several requesters", erased_seen,
              crowded_cycles);
+    $display("fairness: at most %0d other transfers while an offer waited (bound %0d)",
+             worst_passed, NUM_ENGINES);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -23,10 +23,10 @@ Port                   Dir  Type                          Description
 ``i_rst_n``            in   logic                         Synchronous reset, active low
 ``i_epoch``            in   ``[NUM_CARRIERS][EPOCH_W]``   Current abort epoch per carrier
 ``i_result_valid``     in   ``[NUM_ENGINES]``             Engine e has a finished search
-``o_result_ready``     out  ``[NUM_ENGINES]``             Engine e's result is taken
+``o_result_ready``     out  ``[NUM_ENGINES]``             Engine e may transfer its result
 ``i_result``           in   ``result_t [NUM_ENGINES]``    Finished searches
 ``i_bypass_valid``     in   logic                         An erased RE is offered
-``o_bypass_ready``     out  logic                         The erased RE is taken
+``o_bypass_ready``     out  logic                         The bypass may transfer its RE
 ``i_bypass``           in   ``re_tag_t``                  Tag of the erased RE
 ``o_refund_valid``     out  logic                         One-cycle pulse, ``o_refund`` is valid
 ``o_refund``           out  ``refund_t``                  Carrier, reorder slot, slots used
@@ -39,11 +39,43 @@ Input and refund
 ----------------
 
 The engines and the bypass form ``NUM_ENGINES + 1`` requesters, the bypass
-being the last. One of them is granted per cycle, round-robin, starting after
-the one granted last. The grant needs the pipeline to advance in that cycle,
-so at most one record is taken per cycle and the pipeline never holds more
-than it can deliver. No record is taken while ``i_rst_n`` is low, and reset
-empties the pipeline and the output FIFO.
+being the last. One requester owns the port at a time. The owner for the next
+cycle is chosen from the valids of this cycle, so ``o_result_ready`` and
+``o_bypass_ready`` come from flops, and no input reaches them
+combinationally. The owner's ready is high in every cycle in which the
+pipeline advances, whether or not the owner offers a record. A record is
+taken when its valid and ready are both high, and a ready without its valid
+takes nothing. The pipeline advances when its last stage is empty or the
+output FIFO has room, which depends on flops alone.
+
+The owner changes as follows:
+
+* An owner that offers a record and is not taken, because the pipeline
+  stalls, keeps the port.
+* After a transfer the port moves, round-robin from the owner, to the next
+  requester that offers in that cycle. When no other requester offers, the
+  owner keeps the port, so a single requester can send a record every cycle.
+* An owner that does not offer passes the port to the next requester that
+  offers, round-robin from the owner, whether or not the pipeline advances.
+* After reset no requester owns the port, and the first choice goes to the
+  lowest-numbered requester that offers.
+
+The unit therefore takes a record in every advancing cycle that follows a
+cycle in which a record went untaken, and in every advancing cycle in which
+the requester of the last transfer offers again. The cost of the registered
+choice is one cycle for a record that arrives while the port sits with a
+requester that does not offer. Under sustained load from several requesters
+there is no gap. A held record is taken after at most ``NUM_ENGINES``
+transfers of other requesters, and it waits at most ``NUM_ENGINES + 1``
+advancing cycles. The cycle bound is one above the transfer bound because the
+first choice after reset takes a cycle without a transfer.
+
+Reset empties the pipeline and the output FIFO and clears the owner. The
+readies are low from the first clock edge of reset on. In the first cycle of
+reset the owner's ready can still be high, because it comes from a flop, but
+the unit takes no record while ``i_rst_n`` is low. tbr_srch holds its valid
+low during reset, and tbr_disp clears its bypass register in the same reset,
+so no record is lost that a sender still holds.
 
 A record is stale when its ``tag.epoch`` differs from ``i_epoch`` of its
 ``tag.carrier``, or when ``tag.carrier`` is not built. A stale record is taken
@@ -188,7 +220,7 @@ drops or repeats a record.
 =====  ====================================================================
 Stage  Work
 =====  ====================================================================
-0      Round-robin grant, epoch check, input register, refund
+0      Transfer from the port owner, epoch check, input register, refund
 1      Squares of the path values, K[qam], leaf mask
 2      Sum of squares
 3      prod = norm x K
@@ -204,8 +236,9 @@ Stage  Work
 =====  ====================================================================
 
 A record reaches the output FIFO 13 cycles after it is taken, and the unit
-accepts one record every cycle while tbr_egr is ready. Records leave in the
-order they were taken.
+accepts one record every cycle while tbr_egr is ready and records are
+offered as described under Input and refund. Records leave in the order they
+were taken.
 
 Verification
 ------------
@@ -218,4 +251,18 @@ QAM order and layer count, equal metrics with distinct and with equal tie
 keys, layers with no counter-hypothesis, leaf lists with every leaf equal,
 saturated metrics, empty results, saturated and rank-flagged REs, erased REs
 and stale epochs, with several requesters valid in most cycles. The test
-fails if any of these cases stops reaching the unit.
+fails if any of these cases stops reaching the unit, or if no ready is ever
+seen without its valid.
+
+The bench also checks the arbitration. Every transfer counts against the
+records that wait at that moment, and a record taken after more than
+``NUM_ENGINES`` other transfers is an error. At the end, every requester in
+turn, and then all of them together, send a burst of 24 records each with
+tbr_egr always ready, and each burst must be taken in as many consecutive
+cycles as it has records.
+
+The arbitration is proved with SymbiYosys at both sizes (``make formal``,
+proofs ``llr_small`` and ``llr_large``). The proofs assume that a sender holds
+its valid until the record is taken, and check the transfer and cycle bounds
+above, that at most one ready is high, and that a transfer is due as stated
+under Input and refund.

@@ -81,8 +81,9 @@ The list unit was retimed after that run, so we ran the list, expansion and
 engine proofs again on the retimed engine, and their rows give the times of
 those runs (two subsets of ``make formal`` with ``FORMAL_PROOFS``, three and two
 jobs, on the same shared machine). The large leaf merge was not run again. We
-also ran the tbr_ing proof again, which now fails (below). The other rows are
-from the full run.
+also ran the tbr_ing proof again, which now fails (below). The tbr_llr proofs
+were run again on their own after the port owner became registered, two jobs
+on the same shared machine. The other rows are from the full run.
 
 .. list-table::
    :header-rows: 1
@@ -125,17 +126,17 @@ from the full run.
      - fail at cycle 7
      - 13
    * - tbr_llr, small
-     - ``a_llr_fair``: a waiting requester is granted within NUM_ENGINES + 1 advancing cycles. ``a_llr_one_grant``, ``a_llr_grant_request``
+     - ``a_llr_fair``: a held request is taken after at most NUM_ENGINES other transfers. ``a_llr_progress``: it waits at most NUM_ENGINES + 1 advancing cycles. ``a_llr_rate``: a transfer is due after an untaken request or a repeated offer of the last requester. ``a_llr_one_grant``, ``a_llr_grant_request``
      - abc pdr
      - proved unbounded
      - pass
-     - 4
+     - 6
    * - tbr_llr, large
      - as above
      - abc pdr
      - proved unbounded
      - pass
-     - 58
+     - 371
    * - tbr_disp_pool, small
      - ``a_pool_exclusive``: a slot is never handed out while held. ``a_pool_in_order``, ``a_pool_count``, ``a_pool_held``
      - smtbmc yices

@@ -74,8 +74,9 @@ Reset empties the pipeline and the output FIFO and clears the owner. The
 readies are low from the first clock edge of reset on. In the first cycle of
 reset the owner's ready can still be high, because it comes from a flop, but
 the unit takes no record while ``i_rst_n`` is low. tbr_srch holds its valid
-low during reset, and tbr_disp clears its bypass register in the same reset,
-so no record is lost that a sender still holds.
+low during reset, so only an erased RE from tbr_disp can meet that ready. It
+is dropped, which is harmless because tbr_disp clears its bypass register in
+the same reset.
 
 A record is stale when its ``tag.epoch`` differs from ``i_epoch`` of its
 ``tag.carrier``, or when ``tag.carrier`` is not built. A stale record is taken

@@ -73,14 +73,14 @@ CI_STAGES := lint elab formal test coverage mutants
 all: ci
 
 # Every mutant of dv/mutants/mutants.tsv, each on a copy of the tree
-mutants: tb-small
+mutants: $(BUILD)/tb/libtbc.a
 	@JOBS=$(JOBS) bash dv/mutants/run.sh -j $(JOBS)
 
 # CI
 # The stages run side by side, each into its own log, and every stage runs
 # even when another fails. Coverage reads the data that the test stage leaves.
-# The mutant copies need only the small testbench, whose build fills the
-# compiler cache, so they start while the large one is still compiling. Each
+# The mutant stage builds its own unmodified copy, without coverage, to fill
+# the compiler cache, so it needs only the C library of the testbench. Each
 # stage records its wall time and the CPU time of everything it ran, because
 # their sum over the stages, divided by the core count, bounds the wall time
 # on a smaller machine. The closing line counts the tests and, as failures,
@@ -112,7 +112,7 @@ ci:
 # The C library is built once, before the two testbench builds that link it
 ci-coverage: ci-test
 ci-test: ci-tb-small ci-tb-large
-ci-mutants: ci-tb-small
+ci-mutants: ci-tblib
 ci-tb-small ci-tb-large: ci-tblib
 ci-tblib:
 	@$(MAKE) --no-print-directory $(BUILD)/tb/libtbc.a $(BUILD)/tb/flags > $(BUILD)/ci/tblib.log 2>&1 || true

@@ -5,7 +5,9 @@
 # Yosys's equivalence passes (equiv_simple, then equiv_induct, DEPTH cycles,
 # 4 by default). The signal that the mutated line assigns is left unmatched,
 # because it is the one expected to differ, so a changed reset value or
-# default is proved through the logic that reads it.
+# default is proved through the logic that reads it. Merging the cells that
+# gold and gate share before the SAT passes cuts the proof of a large unit to
+# a fifth, because most signals are then one net on both sides.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 id=${1:?id}
@@ -47,6 +49,7 @@ design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 equiv_make -blacklist $dir/unmatched.txt gold gate equiv
 hierarchy -top equiv
+opt_merge
 equiv_simple -seq $depth
 equiv_induct -seq $depth
 equiv_status -assert

@@ -15,11 +15,27 @@ out=$build/mutants
 tests=dv/tests/cases/tests.txt
 known=dv/tests/cases/known_issues.txt
 
-# Every copy shares the compiler cache of the unmodified build
+# Every copy shares one compiler cache, which an unmodified copy fills first.
+# The copies are built without coverage, because line coverage triples
+# Verilator's own time on the top level and no row reads coverage data.
 export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache} CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 copy_make() {
-  make -C "$dir" --no-print-directory BUILD=build JOBS=1 CC="ccache gcc" "$@"
+  local start=$SECONDS status
+  make -C "$dir" --no-print-directory BUILD=build JOBS=1 COVERAGE=0 CC="ccache gcc" \
+    QR_CC="ccache gcc" IRC_CC="ccache gcc" QR_JOBS=1 IRC_JOBS=1 LLR_JOBS=1 "$@"
+  status=$?
+  build_time=$((build_time + SECONDS - start))
+  return $status
+}
+
+copy_tree() {
+  rm -rf "$dir"
+  mkdir -p "$dir/build/tb"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
+
+  # The C library of the unmodified testbench is shared, with its dates
+  cp -p "$build/tb/libtbc.a" "$dir/build/tb/" 2> /dev/null
 }
 
 top_build() {
@@ -43,7 +59,7 @@ run_top() {
   listed_known "$name.$bin" && return 3
   [ -x "$dir/build/tb/$bin/Vtbr_tb" ] || copy_make "tb-$bin" >> "$log" 2>&1 || return 2
   timeout 1800 "$dir/build/tb/$bin/Vtbr_tb" +TEST="$name" +verilator+rand+reset+2 \
-    +verilator+coverage+file+"$dir/$name.$bin.dat" > "$dir/$name.$bin.log" 2>&1 &&
+    > "$dir/$name.$bin.log" 2>&1 &&
     grep -q '^TEST PASSED' "$dir/$name.$bin.log"
 }
 
@@ -65,13 +81,9 @@ if [ "${1:-}" = --one ]; then
   dir=$out/$id
   log=$dir/run.log
   catcher=-
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
-
-  # The C library of the unmodified testbench is shared, with its dates
-  mkdir -p "$dir/build/tb"
-  cp -p "$build/tb/libtbc.a" "$build/tb/flags" "$dir/build/tb/" 2> /dev/null
+  start=$SECONDS
+  build_time=0
+  copy_tree
 
   if ! at=$(python3 dv/mutants/mutate.py "$dir/$file" "$line" "$text" "$old" "$new" 2>> "$log"); then
     printf '%s\tgone\t-\t%s\n' "$id" "$(tail -1 "$log")"
@@ -111,7 +123,11 @@ if [ "${1:-}" = --one ]; then
       esac
       ;;
     *)
-      if copy_make "$test" >> "$log" 2>&1; then
+      # The target builds and runs in one step, so its time is not split
+      copy_make "$test" >> "$log" 2>&1
+      result=$?
+      build_time=-
+      if [ $result -eq 0 ]; then
         status=survived
       elif grep -qE 'TEST FAILED|Assertion failed|mismatch|FAIL|fatal' "$log"; then
         status=killed catcher=$test
@@ -120,7 +136,8 @@ if [ "${1:-}" = --one ]; then
       fi
       ;;
   esac
-  printf '%s\t%s\t%s\tline %s\n' "$id" "$status" "$catcher" "$at"
+  printf '%s\t%s\t%s\tline %s\t%s s build, %s s in all\n' "$id" "$status" "$catcher" "$at" \
+    "$build_time" "$((SECONDS - start))"
   [ "$status" = build ] || rm -rf "$dir/build"
   exit 0
 fi
@@ -137,8 +154,40 @@ start=$(date +%s)
 grep -v '^#' dv/mutants/mutants.tsv | awk -F'\t' 'NR > 1' | tr '\t' '\037' |
   while IFS=$'\037' read -r id file line text class old new test waiver; do
     if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
-    printf '%s\0' "$id" "$file" "$line" "$text" "$old" "$new" "$test"
-  done |
+    printf '%s\037%s\037%s\037%s\037%s\037%s\037%s\n' "$id" "$file" "$line" "$text" "$old" "$new" "$test"
+  done > "$out/rows"
+
+# Unmodified copy
+# Its binaries are built once, so that every copy finds the C++ of the files
+# its mutant leaves alone in the compiler cache.
+targets=$(awk -F'\037' '{ print $7 }' "$out/rows" | while read -r test; do
+  case $test in
+    top:*) for name in ${test//,/ }; do echo "tb-$(top_build "${name#top:}")"; done ;;
+    suite:top-small) echo tb-small ;;
+    bench:*) spec=${test#bench:} && spec=${spec%%:*} && echo "build/$spec/Vtbr_${spec%%/*}_tb" ;;
+    *) ;;
+  esac
+done | sort -u)
+dir=$out/base
+log=$dir/run.log
+build_time=0
+copy_tree
+if [ -n "$targets" ]; then
+  # shellcheck disable=SC2086
+  copy_make -k -j "$jobs" $targets > "$log" 2>&1 ||
+    echo "the unmodified copy did not build every binary, see $log"
+  echo "mutants: unmodified copy built in $build_time s"
+fi
+
+# The longest rows start first, so no core idles at the end: proofs, then
+# make targets, top-level tests and unit benches
+awk -F'\037' '{
+  weight = 2
+  if ($7 ~ /^equiv/) weight = 0
+  else if ($7 ~ /^bench:/) weight = 3
+  else if ($7 !~ /^(top|suite):/) weight = 1
+  print weight "\037" $0
+}' "$out/rows" | sort -s -t $'\037' -k1,1n | cut -d $'\037' -f 2- | tr '\037\n' '\0\0' |
   xargs -0 -n 7 -P "$jobs" bash dv/mutants/run.sh --one | sort > "$out/results.tsv"
 cat "$out/results.tsv"
 

@@ -382,11 +382,27 @@ unmatched, because it is the one expected to differ. A changed reset value
 or default is then proved through the logic that reads it. At most two
 survivors may be waived, each with its reason in the table.
 
-The copies are cheap to build. Verilator writes one C++ file per module
-part (``--output-groups 0``), so a one-line change recompiles one or two
-files, and ccache in ``build/ccache`` serves the rest from the unmodified
-build. The copies share that build's C library, and a top-level test runs on
-the small build unless the row asks for the large one.
+The copies are cheap to build. ``make mutants`` first builds an unmodified
+copy of every binary that a row needs, which fills the compiler cache in
+``build/ccache``. Verilator writes one C++ file per module part
+(``--output-groups 0``), so a one-line change usually alters one or two
+files, and ccache serves the rest. The copies are built without coverage,
+because line coverage makes Verilator itself three times slower on the small
+top level (50 s against 16 s, the difference being nearly all in its gate
+optimization) and no row reads coverage data. The copies share the C library
+of the testbench, and a top-level test runs on the small build unless the
+row asks for the large one.
+
+Rows start longest first (proofs, make targets, top-level tests, then unit
+benches), so that no core idles at the end of the stage. Each result line
+gives the row's build time and its total time.
+
+Before its SAT passes, ``dv/mutants/equiv.sh`` merges the cells that are
+identical in gold and gate (``opt_merge``). Most signals then become one net
+that needs no proof. The five proofs of the table took 1,395 CPU seconds of
+Yosys before that step (``make ci``) and take 251 with it (``make mutants``),
+and M17 alone fell from 1,165 to 190. A merge never hides a difference, and two mutants that tests kill
+(M03 and M15) are still not proved equivalent.
 
 The first draw took 30 lines (15 in control logic). M21 did not build and
 was replaced by M31. Results of ``make mutants``:
@@ -402,9 +418,7 @@ Surviving                   M11, M25
 ==========================  ==============================================
 
 M17 (the ``diff`` field of a candidate record in tbr_srch) is the costliest
-row. Its large-build proof takes about 18 CPU minutes. It timed out in the
-full mutant run at the 20-minute limit the script then had, so it was proved
-in a separate run of ``dv/mutants/equiv.sh``.
+proof. Its large-build proof takes about 2.5 CPU minutes.
 
 Every killed row names one cheap test that catches it. Most are ``smoke``
 on the small build or one seed of a unit bench on the small build. M09, the
@@ -489,9 +503,9 @@ Continuous integration
 ``make ci`` runs six stages side by side, each into its own log in
 ``build/ci``: lint, elab, formal, test, coverage and mutants. The two
 top-level testbenches are built alongside lint, elab and formal. The mutant
-copies start as soon as the small testbench is built, because every mutant
-row runs on the small build or a unit bench, and the test stage waits for
-both builds. Coverage waits for the test stage. Every stage runs even when
+stage starts once the testbench's C library is built, because it builds its
+own unmodified copy without coverage. The test stage waits for both
+testbenches. Coverage waits for the test stage. Every stage runs even when
 another fails. The closing line counts the tests and adds one failure for
 every other stage that failed.
 
@@ -552,8 +566,39 @@ synthesis job:
 
 ``make ci`` reported 4,513 s (75 minutes) with ``JOBS=2`` on 2 cores and
 8,478 CPU seconds in all, and ended with 60 passed, 0 failed. The stages
-overlap, so their wall times add up to more than the whole. The mutant stage
-is the longest, and it starts as soon as the small testbench is built.
+overlap, so their wall times add up to more than the whole. In that run the
+mutant stage was the longest, and it started as soon as the small testbench
+was built.
+
+The mutant stage was then made cheaper (unmodified copy without coverage,
+longest rows first, shared cells merged before each proof, see Mutants).
+We measured it alone with ``make mutants`` on a clean clone, pinned to two
+cores (``taskset -c 4,5``, ``JOBS=2``) while synthesis ran on the other
+cores. A subset of six rows (M08, M13, M14, M16, M25, M26) was run with
+``dv/mutants/run.sh -j 2`` under the same pinning, before the change with the
+coverage build of the small testbench already in the cache, as in CI:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Before
+     - After
+   * - ``make mutants``, 30 rows
+     - 67.9 min wall inside ``make ci``, 59.1 min CPU
+     - 18.8 min wall, 32.0 min CPU
+   * - Six rows by ``dv/mutants/run.sh -j 2``
+     - 585 s wall, 631 s CPU
+     - 440 s wall (187 s of it for the unmodified copy), 577 s CPU
+
+Both runs of ``make mutants`` gave the same outcome for every row (23
+killed, 5 proved equivalent, 2 waived). The unmodified copy takes 180 s of
+the 18.8 minutes, a top-level row 30 to 40 s of building, and a unit bench
+row 15 to 45 s. M09 and M12 (tbr_ing and tbr_ing_out) build for about
+3 minutes each, because their mutants change the top-level class header,
+which every C++ file includes. ``make ci`` has not been measured again
+after this change.
 
 Accuracy
 ========

@@ -140,7 +140,7 @@ with the reorder and wait buffers on fakeregfile macros. tbr_llr fails
 - tbr_llr misses timing at the unit level by 523 ps at the slow corner (`make synth-unit UNIT=tbr_llr`), on the combinational path from `i_result_valid` to `o_result_ready` through the 17-way result selection, which carries both 40% port budgets. The grant is to be registered.
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.
-- `.ci/run` takes 75 minutes on 2 cores of this machine, inside the 120-minute limit but over the half-hour aim. The mutant stage alone takes 68 minutes there, and the proofs 50.
+- `.ci/run` takes 75 minutes on 2 cores of this machine, inside the 120-minute limit but over the half-hour aim. The mutant stage took 68 minutes of that run, and the proofs 50. The mutant stage has since been cut to 19 minutes (32 CPU minutes, against 59 before) when `make mutants` runs alone on 2 cores, and `.ci/run` has not been timed again.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_step bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (141 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.

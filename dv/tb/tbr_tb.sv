@@ -261,6 +261,18 @@ module tbr_tb;
   int cut_beats[CARRIERS];
   bit re_count_check = 1'b1;  // cleared by tests that clear counters
 
+  // tbr_llr figures, kept by tbr_llr_watch
+  longint llr_takes = 0;
+  longint llr_stale = 0;
+  longint llr_records[CARRIERS];  // LLR records that left tbr_llr
+  int llr_waiting[CARRIERS];  // records offered and not taken in this cycle
+  int llr_busy_max = 0;  // most engines offering a result in one cycle
+  longint llr_busy_cycles = 0;  // half the engines or more offering
+  longint llr_mixed_cycles = 0;  // the bypass and an engine offering together
+  longint llr_backlog_cycles = 0;  // a record left waiting from the cycle before
+  longint llr_backlog_takes = 0;
+  int llr_wait_max = 0;  // cycles one record waited to be taken
+
   // Held output beat, for the stability rule
   bit m_held = 1'b0;
   bit [255:0] m_held_data;
@@ -1037,3 +1049,177 @@ module tbr_tb;
   else error("a_pready_bound: PREADY low too long");
 
 endmodule
+
+// TBR_LLR PORT CHECKER
+// Bound into tbr_llr, so it needs the unit's ports only. Every record taken
+// that is not stale gives one refund in the next cycle and one LLR record in
+// take order, equal to the model's for the result taken. A stale record gives
+// neither. A requester held valid is served before any other is served twice,
+// and once tbr_egr has been ready for four cycles a record left waiting from
+// the cycle before must see a record taken.
+module tbr_llr_watch
+  import tbr_pkg::*;
+(
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
+    input logic     [ NUM_ENGINES-1:0]          i_result_valid,
+    input logic     [ NUM_ENGINES-1:0]          i_result_ready,
+    input result_t  [ NUM_ENGINES-1:0]          i_result,
+    input logic                                 i_bypass_valid,
+    input logic                                 i_bypass_ready,
+    input re_tag_t                              i_bypass,
+    input logic                                 i_refund_valid,
+    input refund_t                              i_refund,
+    input logic                                 i_llr_valid,
+    input logic                                 i_llr_ready,
+    input llr_rec_t                             i_llr
+);
+  import "DPI-C" function void tbr_dpi_llr(
+    input int build_small,
+    input bit [$bits(result_t)-1:0] res,
+    output bit [$bits(llr_rec_t)-1:0] llr
+  );
+
+  localparam int SMALL = BUILD_ID == 1 ? 1 : 0;
+  localparam int REQUESTERS = NUM_ENGINES + 1;  // the bypass is the last
+
+  llr_rec_t expected[$];
+  bit refund_due = 1'b0;
+  refund_t refund_want;
+  bit [REQUESTERS-1:0] left_waiting = '0;
+  int passed_over[REQUESTERS];  // records taken from others meanwhile
+  int waited[REQUESTERS];
+  int ready_run = 0;
+
+  function automatic bit stale(re_tag_t tag);
+    if (int'(tag.carrier) >= NUM_CARRIERS) return 1'b1;
+    return tag.epoch != i_epoch[tag.carrier];
+  endfunction
+
+  function automatic int carrier_of(int r);
+    if (r == NUM_ENGINES) return int'(i_bypass.carrier);
+    return int'(i_result[r].tag.carrier);
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic [REQUESTERS-1:0] valid, take;
+    result_t taken;
+    llr_rec_t want;
+    bit [$bits(llr_rec_t)-1:0] model_out;
+    int engines_valid;
+    valid = {i_bypass_valid, i_result_valid};
+    take  = valid & {i_bypass_ready, i_result_ready};
+    for (int c = 0; c < NUM_CARRIERS; c++) tbr_tb.llr_waiting[c] = 0;
+
+    if (!i_rst_n) begin
+      if (take != '0) tbr_tb.error("tbr_llr took a record in reset");
+      expected.delete();
+      refund_due = 1'b0;
+      left_waiting = '0;
+      ready_run = 0;
+      foreach (waited[r]) begin
+        waited[r] = 0;
+        passed_over[r] = 0;
+      end
+    end else begin
+      // Record taken
+      if ($countones(take) > 1)
+        tbr_tb.error($sformatf("tbr_llr took %0d records in one cycle (%b)", $countones(take), take));
+      taken = '0;
+      for (int e = 0; e < NUM_ENGINES; e++) if (take[e]) taken = i_result[e];
+      if (take[NUM_ENGINES]) begin
+        taken = '0;
+        taken.tag = i_bypass;
+      end
+
+      // Refund of the record taken in the cycle before
+      if (i_refund_valid != refund_due)
+        tbr_tb.error($sformatf("tbr_llr refund valid %0d, expected %0d", i_refund_valid, refund_due));
+      else if (i_refund_valid && i_refund != refund_want)
+        tbr_tb.error($sformatf("tbr_llr refund %h, expected %h", i_refund, refund_want));
+
+      refund_due = 1'b0;
+      if (take != '0) begin
+        tbr_tb.llr_takes++;
+        if (stale(taken.tag)) tbr_tb.llr_stale++;
+        else begin
+          tbr_dpi_llr(SMALL, taken, model_out);
+          expected.push_back(llr_rec_t'(model_out));
+          refund_due = 1'b1;
+          refund_want = '0;
+          refund_want.carrier = taken.tag.carrier;
+          refund_want.slot = taken.tag.slot;
+          refund_want.used = take[NUM_ENGINES] ? '0 : taken.used;
+        end
+      end
+
+      // LLR records in take order
+      if (i_llr_valid && i_llr_ready) begin
+        if (expected.size() == 0)
+          tbr_tb.error($sformatf(
+                       "tbr_llr sent an LLR record with none owed: carrier %0d symbol %0d sc %0d",
+                       i_llr.tag.carrier, i_llr.tag.symbol, i_llr.tag.sc));
+        else begin
+          want = expected.pop_front();
+          if (i_llr != want)
+            tbr_tb.error($sformatf(
+                         "tbr_llr LLR record differs\n  seen     carrier %0d symbol %0d sc %0d %h\n  expected carrier %0d symbol %0d sc %0d %h",
+                         i_llr.tag.carrier, i_llr.tag.symbol, i_llr.tag.sc, i_llr,
+                         want.tag.carrier, want.tag.symbol, want.tag.sc, want));
+        end
+        if (int'(i_llr.tag.carrier) < NUM_CARRIERS) tbr_tb.llr_records[i_llr.tag.carrier]++;
+      end
+
+      // Fairness and rate
+      if (i_llr_ready) ready_run++;
+      else ready_run = 0;
+      if ((left_waiting & valid) != '0) begin
+        tbr_tb.llr_backlog_cycles++;
+        if (take != '0) tbr_tb.llr_backlog_takes++;
+        else if (ready_run >= 4)
+          tbr_tb.error($sformatf("tbr_llr took nothing with requesters %b waiting", left_waiting & valid));
+      end
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (left_waiting[r] && !valid[r])
+          tbr_tb.error($sformatf("requester %0d of tbr_llr withdrew its record", r));
+        if (valid[r] && !take[r]) begin
+          waited[r]++;
+          if (take != '0) passed_over[r]++;
+          if (passed_over[r] == NUM_ENGINES + 1)
+            tbr_tb.error($sformatf(
+                         "requester %0d of tbr_llr passed over %0d times while valid", r, passed_over[r]));
+          if (waited[r] > tbr_tb.llr_wait_max) tbr_tb.llr_wait_max = waited[r];
+          if (carrier_of(r) < NUM_CARRIERS) tbr_tb.llr_waiting[carrier_of(r)]++;
+        end else begin
+          waited[r] = 0;
+          passed_over[r] = 0;
+        end
+      end
+      left_waiting = valid & ~take;
+
+      // Figures
+      engines_valid = $countones(i_result_valid);
+      if (engines_valid > tbr_tb.llr_busy_max) tbr_tb.llr_busy_max = engines_valid;
+      if (2 * engines_valid >= NUM_ENGINES) tbr_tb.llr_busy_cycles++;
+      if (i_bypass_valid && engines_valid > 0) tbr_tb.llr_mixed_cycles++;
+    end
+  end
+endmodule
+
+bind tbr_llr tbr_llr_watch u_watch (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_epoch       (i_epoch),
+    .i_result_valid(i_result_valid),
+    .i_result_ready(o_result_ready),
+    .i_result      (i_result),
+    .i_bypass_valid(i_bypass_valid),
+    .i_bypass_ready(o_bypass_ready),
+    .i_bypass      (i_bypass),
+    .i_refund_valid(o_refund_valid),
+    .i_refund      (o_refund),
+    .i_llr_valid   (o_llr_valid),
+    .i_llr_ready   (i_llr_ready),
+    .i_llr         (o_llr)
+);

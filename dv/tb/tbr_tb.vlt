@@ -9,3 +9,6 @@ lint_off -rule PROCASSINIT -file "*dv/tb/tbr_tb.sv"
 // call, and the stimulus error codes are kept as one complete list.
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tbr_t*"
 lint_off -rule UNUSEDPARAM -file "*dv/tb/tbr_tb.sv"
+// The tbr_llr port checker is bound from the testbench file, because the
+// testbench build compiles that file alone.
+lint_off -rule DECLFILENAME -file "*dv/tb/tbr_tb.sv"

@@ -1123,6 +1123,8 @@ typedef struct {
 b2b_item_s b2b_items[$];
 int b2b_sizes[CARRIERS][$];
 int b2b_framing[CARRIERS];
+int b2b_pairs_sent;  // header beats queued right behind a header beat
+bit b2b_header_last;  // the last beat queued was a header
 
 // Input monitor
 bit b2b_measure;
@@ -1139,7 +1141,15 @@ int b2b_after_group;  // channel beat in the cycle after an RE beat
 
 always @(posedge clk) begin
   b2b_cycle <= b2b_cycle + 1;
-  if (rst_n && b2b_measure && s_tvalid && s_tready) begin
+  if (!rst_n) begin
+    b2b_cycle <= 1;
+    b2b_prev_cycle <= 0;
+    b2b_header_pairs <= 0;
+    b2b_after_header <= 0;
+    b2b_after_header_same <= 0;
+    b2b_after_tlast <= 0;
+    b2b_after_group <= 0;
+  end else if (b2b_measure && s_tvalid && s_tready) begin
     if (b2b_prev_cycle > 0 && s_tuser[1:0] == 2'd0 && b2b_prev_kind == 2'd0)
       b2b_header_pairs <= b2b_header_pairs + 1;
     if (b2b_prev_cycle == b2b_cycle - 1) begin
@@ -1181,6 +1191,10 @@ task automatic b2b_round();
       B2B_TLAST: void'(tb_stim_header(c, d.symbol, 1));
       default:   ;
     endcase
+    if (b2b_items[k].how != B2B_SKIP) begin
+      if (b2b_header_last) b2b_pairs_sent++;
+      b2b_header_last = b2b_items[k].how != B2B_WHOLE;
+    end
     b2b_sizes[c].push_back(packet_bytes_of(d));
     if (b2b_items[k].how != B2B_WHOLE) b2b_framing[c]++;
   end
@@ -1264,6 +1278,8 @@ task automatic test_b2b_headers(input bit stalls);
   int c1 = CARRIERS - 1;
   int rounds = plusarg_int("ROUNDS", 12);
   for (int c = 0; c < CARRIERS; c++) b2b_framing[c] = 0;
+  b2b_pairs_sent  = 0;
+  b2b_header_last = 1'b0;
   if (stalls) begin
     src_rate = 60;
     set_sink(70);
@@ -1334,11 +1350,143 @@ task automatic test_b2b_headers(input bit stalls);
   $display(
       "MEASURED %s: %0d headers behind a header, %0d of them in the next cycle (same carrier %0d)",
       test_name, b2b_header_pairs, b2b_after_header, b2b_after_header_same);
+  if (b2b_header_pairs != b2b_pairs_sent)
+    error($sformatf(
+          "%0d headers accepted right behind a header, the stimulus queued %0d",
+          b2b_header_pairs,
+          b2b_pairs_sent
+          ));
+  if (b2b_pairs_sent == 0) error("the stimulus queued no header behind a header");
   $display(
       "MEASURED %s: headers in the cycle after a TLAST %0d, channel beats after an RE beat %0d",
       test_name, b2b_after_tlast, b2b_after_group);
   if (!stalls && (b2b_after_header_same == 0 || b2b_after_tlast == 0 || b2b_after_group == 0))
     error("no header accepted right behind a header, a TLAST or a group's last beat");
+endtask
+
+// RESULT SELECTION IN TBR_LLR
+// A noise symbol at a full cap keeps the threads busy, so the symbol behind
+// it waits in tbr_disp and is loaded one RE a cycle as threads stop. Its REs
+// have cap 1 on noise and so make the same four greedy expansions each, and
+// their results meet the noise results still coming out. The erased REs of a
+// truncated symbol follow through the bypass, and the sink stalls at random.
+localparam int SELECT_GROUP = 8;
+
+function automatic void llr_figures_clear();
+  llr_takes = 0;
+  llr_stale = 0;
+  llr_busy_max = 0;
+  llr_busy_cycles = 0;
+  llr_mixed_cycles = 0;
+  llr_backlog_cycles = 0;
+  llr_backlog_takes = 0;
+  llr_wait_max = 0;
+  for (int c = 0; c < CARRIERS; c++) llr_records[c] = 0;
+endfunction
+
+// Fill, quick and truncated symbols of one carrier, three descriptors
+task automatic select_round(input int c, input int symbol);
+  desc_s fill = make_desc(symbol % 14, 4 * NUM_ENGINES, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
+  desc_s quick = make_desc((symbol + 1) % 14, 4 * NUM_ENGINES, 2, 2, 4, SELECT_GROUP);
+  desc_s cut = make_desc((symbol + 2) % 14, 6 * SELECT_GROUP, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
+  fill.cap  = 64;
+  quick.cap = 1;
+  tb_stim_option("noise_only", 1.0);
+  push_ok(c, fill);
+  push_ok(c, quick);
+  push_ok(c, cut);
+  send(c, fill);
+  send(c, quick);
+  send(c, cut, ERR_TRUNCATE, 1);
+endtask
+
+// Every RE the model gives a carrier left tbr_llr exactly once and reached
+// the output
+function automatic void select_re_check(input int c);
+  int sat, rank, cap, pos, count = 0, missing = 0;
+  for (int i = 0; tbr_dpi_model_re_flags(model, c, i, sat, rank, cap, pos) != 0; i++) begin
+    count++;
+    if (pos < 0 || pos >= out_cycle[c].size() || out_cycle[c][pos] < 0) missing++;
+  end
+  $display("carrier %0d: %0d REs from the model, %0d LLR records from tbr_llr", c, count,
+           llr_records[c]);
+  if (longint'(count) != llr_records[c])
+    error($sformatf(
+          "carrier %0d: tbr_llr sent %0d LLR records for %0d REs", c, llr_records[c], count));
+  if (missing != 0) error($sformatf("carrier %0d: %0d REs never left the block", c, missing));
+endfunction
+
+function automatic void select_report();
+  $display(
+      "MEASURED %s: %0d records taken (%0d stale), at most %0d engines offering at once, %0d cycles with half or more",
+      test_name, llr_takes, llr_stale, llr_busy_max, llr_busy_cycles);
+  $display(
+      "MEASURED %s: %0d cycles with the bypass and an engine offering, %0d backlog cycles with %0d takes, longest wait %0d cycles",
+      test_name, llr_mixed_cycles, llr_backlog_cycles, llr_backlog_takes, llr_wait_max);
+  if (2 * llr_busy_max < NUM_ENGINES)
+    error($sformatf("at most %0d of %0d engines offered a result at once", llr_busy_max,
+                    NUM_ENGINES));
+  if (llr_mixed_cycles == 0) error("the bypass never met an engine result");
+  if (llr_backlog_cycles == 0) error("no record waited at tbr_llr");
+endfunction
+
+task automatic test_result_select(input int rounds);
+  int pushed[CARRIERS];
+  llr_figures_clear();
+  set_sink(55, 211, 90);
+  for (int c = 0; c < CARRIERS; c++) pushed[c] = 0;
+  for (int round = 0; round < rounds; round++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      wait_queue_room(c, pushed[c], DESC_DEPTH - 2);
+      select_round(c, 3 * round + 5 * c);
+      pushed[c] += 3;
+    end
+  drain();
+  select_report();
+  for (int c = 0; c < CARRIERS; c++) select_re_check(c);
+endtask
+
+// The abort of carrier 0 comes while results of carrier 0 wait at tbr_llr, so
+// some are taken stale. They must give no LLR record and no refund.
+task automatic test_result_select_abort();
+  int value;
+  int victim = 0;
+  int other = CARRIERS - 1;
+  desc_s d;
+  llr_figures_clear();
+  set_sink(55, 211, 90);
+  for (int round = 0; round < 2; round++)
+    for (int c = 0; c < CARRIERS; c++) select_round(c, 3 * round + 5 * c);
+
+  phase = "abort point";
+  while (llr_waiting[victim] < 3 || out_beats[victim] == 0) tick();
+  $display("abort at cycle %0d: %0d records of carrier %0d waiting at tbr_llr, %0d stale so far",
+           cycle, llr_waiting[victim], victim, llr_stale);
+  apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
+  value = 1 << victim;
+  for (int k = 0; k < 4000 && value[victim]; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (value[victim]) error("ABORT still in progress after 4000 accesses");
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+  if (!value[8*victim+6]) error("abort-finished cause not set");
+
+  // The aborted carrier takes a new job normally
+  tb_stim_option("noise_only", 0.0);
+  d = make_desc(9, 16, 1, 2, 4, 4);
+  push_ok(victim, d);
+  send(victim, d);
+  drain();
+
+  select_report();
+  if (llr_stale == 0) error("no stale record reached tbr_llr");
+  if (abort_beats[victim] > 1)
+    error($sformatf("carrier %0d sent %0d abort beats", victim, abort_beats[victim]));
+  check_last_sizes(victim, '{packet_bytes_of(d)});
+  if (other != victim) begin
+    if (packet_sizes[other].size() != 6)
+      error($sformatf(
+            "carrier %0d: %0d packets for 6 descriptors", other, packet_sizes[other].size()));
+    select_re_check(other);
+  end
 endtask
 
 function automatic int plusarg_int(string name, int fallback);
@@ -1392,6 +1540,8 @@ task automatic run_test(input string name);
     "abort_overlap": test_abort_overlap();
     "b2b_headers": test_b2b_headers(1'b0);
     "b2b_headers_stall": test_b2b_headers(1'b1);
+    "result_select": test_result_select(plusarg_int("ROUNDS", 3));
+    "result_select_abort": test_result_select_abort();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -185,6 +185,34 @@ logs, for example ``abort.large``.
      - both
      - irc=0 and irc=1 alternating from symbol to symbol, in opposite phase
        on the two carriers, with an interferer 20 dB above the noise
+   * - ``b2b_headers``
+     - both
+     - Rounds of descriptors queued ahead of their beats, sent whole, as a
+       lone header, as a header with TLAST or not at all, first by hand and
+       then at random (six random rounds in the large build). Packet sizes
+       and framing counts must match the queue, the headers accepted right
+       behind a header must number exactly those the stimulus queued so, and
+       with the source at 100% at least one header must follow a header, a
+       TLAST and a group's last beat in the next cycle
+   * - ``b2b_headers_stall``
+     - both
+     - As ``b2b_headers`` with the source at 60% and the sink at 70%
+   * - ``result_select``
+     - both
+     - Three rounds per carrier of a noise symbol at cap 64 that fills the
+       threads, a symbol of cap-1 noise REs, which all make the same four
+       greedy expansions and are loaded one a cycle as threads stop, and a
+       truncated symbol whose erased REs pass through the bypass. The sink
+       runs at 55% with long stalls. Fails unless half the engines offer a
+       result in one cycle, the bypass meets an engine result and some
+       record waits at tbr_llr. Every model RE must leave tbr_llr once and
+       reach the output
+   * - ``result_select_abort``
+     - both
+     - Two such rounds per carrier, with carrier 0 aborted while three or
+       more of its records wait at tbr_llr. At least one stale record must
+       reach tbr_llr. Carrier 0 then runs a new job, and carrier 1 must give
+       its six packets with every RE once
 
 Features
 --------
@@ -317,7 +345,15 @@ Corner cases
    * - Headers back to back (a header on the beat after a header or after
        TLAST, with descriptors queued ahead)
      - ``b2b_headers``, ``b2b_headers_stall``
-     - none, the tests count the back-to-back acceptances themselves
+     - none, the tests count the back-to-back acceptances themselves and
+       compare them with the stimulus
+   * - Many engines offering results at once, with erased REs in the bypass
+       and the sink stalling
+     - ``result_select``, ``result_select_abort``
+     - none, the tests count the crowded cycles at tbr_llr themselves
+   * - Stale results taken by tbr_llr after an abort
+     - ``result_select_abort``, LLR bench stale records
+     - none, ``result_select_abort`` counts them
    * - Header of a carrier the build lacks
      - ``unbuilt_carrier`` (small build)
      - ``c_unbuilt``
@@ -365,6 +401,22 @@ top-level scoreboard checks the third one end to end as well.
    * - Every thread retires within its cap plus a fixed bound
      - tbr_srch ``a_within_bound`` (cap plus two expansions per layer)
      - ``test-srch``, every top-level test
+
+The top-level testbench also binds a checker to the ports of tbr_llr
+(``tbr_llr_watch``), so every top-level test checks the result selection
+with the engines and tbr_disp in place of the LLR bench's drivers:
+
+- at most one record is taken per cycle, and none in reset,
+- a record that is not stale gives one refund in the next cycle and one LLR
+  record in take order, both equal to what the model gives for the result
+  taken, and a stale record gives neither,
+- a requester held valid is served before any other is served twice, and
+  never withdraws its record,
+- once tbr_egr has been ready for four cycles, a cycle in which a record is
+  still waiting from the cycle before takes a record, so a backlog drains at
+  one record a cycle.
+
+It also counts the figures that ``result_select`` prints and requires.
 
 Design review cases
 -------------------

@@ -1060,20 +1060,20 @@ endmodule
 module tbr_llr_watch
   import tbr_pkg::*;
 (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
+    input logic                                     i_clk,
+    input logic                                     i_rst_n,
     input logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
-    input logic     [ NUM_ENGINES-1:0]          i_result_valid,
-    input logic     [ NUM_ENGINES-1:0]          i_result_ready,
-    input result_t  [ NUM_ENGINES-1:0]          i_result,
-    input logic                                 i_bypass_valid,
-    input logic                                 i_bypass_ready,
-    input re_tag_t                              i_bypass,
-    input logic                                 i_refund_valid,
-    input refund_t                              i_refund,
-    input logic                                 i_llr_valid,
-    input logic                                 i_llr_ready,
-    input llr_rec_t                             i_llr
+    input logic     [ NUM_ENGINES-1:0]              i_result_valid,
+    input logic     [ NUM_ENGINES-1:0]              i_result_ready,
+    input result_t  [ NUM_ENGINES-1:0]              i_result,
+    input logic                                     i_bypass_valid,
+    input logic                                     i_bypass_ready,
+    input re_tag_t                                  i_bypass,
+    input logic                                     i_refund_valid,
+    input refund_t                                  i_refund,
+    input logic                                     i_llr_valid,
+    input logic                                     i_llr_ready,
+    input llr_rec_t                                 i_llr
 );
   import "DPI-C" function void tbr_dpi_llr(
     input int build_small,
@@ -1125,7 +1125,8 @@ module tbr_llr_watch
     end else begin
       // Record taken
       if ($countones(take) > 1)
-        tbr_tb.error($sformatf("tbr_llr took %0d records in one cycle (%b)", $countones(take), take));
+        tbr_tb.error($sformatf("tbr_llr took %0d records in one cycle (%b)", $countones(take), take
+                     ));
       taken = '0;
       for (int e = 0; e < NUM_ENGINES; e++) if (take[e]) taken = i_result[e];
       if (take[NUM_ENGINES]) begin
@@ -1135,7 +1136,8 @@ module tbr_llr_watch
 
       // Refund of the record taken in the cycle before
       if (i_refund_valid != refund_due)
-        tbr_tb.error($sformatf("tbr_llr refund valid %0d, expected %0d", i_refund_valid, refund_due));
+        tbr_tb.error($sformatf("tbr_llr refund valid %0d, expected %0d", i_refund_valid, refund_due
+                     ));
       else if (i_refund_valid && i_refund != refund_want)
         tbr_tb.error($sformatf("tbr_llr refund %h, expected %h", i_refund, refund_want));
 
@@ -1159,14 +1161,24 @@ module tbr_llr_watch
         if (expected.size() == 0)
           tbr_tb.error($sformatf(
                        "tbr_llr sent an LLR record with none owed: carrier %0d symbol %0d sc %0d",
-                       i_llr.tag.carrier, i_llr.tag.symbol, i_llr.tag.sc));
+                       i_llr.tag.carrier,
+                       i_llr.tag.symbol,
+                       i_llr.tag.sc
+                       ));
         else begin
           want = expected.pop_front();
           if (i_llr != want)
             tbr_tb.error($sformatf(
                          "tbr_llr LLR record differs\n  seen     carrier %0d symbol %0d sc %0d %h\n  expected carrier %0d symbol %0d sc %0d %h",
-                         i_llr.tag.carrier, i_llr.tag.symbol, i_llr.tag.sc, i_llr,
-                         want.tag.carrier, want.tag.symbol, want.tag.sc, want));
+                         i_llr.tag.carrier,
+                         i_llr.tag.symbol,
+                         i_llr.tag.sc,
+                         i_llr,
+                         want.tag.carrier,
+                         want.tag.symbol,
+                         want.tag.sc,
+                         want
+                         ));
         end
         if (int'(i_llr.tag.carrier) < NUM_CARRIERS) tbr_tb.llr_records[i_llr.tag.carrier]++;
       end
@@ -1178,7 +1190,8 @@ module tbr_llr_watch
         tbr_tb.llr_backlog_cycles++;
         if (take != '0) tbr_tb.llr_backlog_takes++;
         else if (ready_run >= 4)
-          tbr_tb.error($sformatf("tbr_llr took nothing with requesters %b waiting", left_waiting & valid));
+          tbr_tb.error($sformatf(
+                       "tbr_llr took nothing with requesters %b waiting", left_waiting & valid));
       end
       for (int r = 0; r < REQUESTERS; r++) begin
         if (left_waiting[r] && !valid[r])
@@ -1187,8 +1200,9 @@ module tbr_llr_watch
           waited[r]++;
           if (take != '0) passed_over[r]++;
           if (passed_over[r] == NUM_ENGINES + 1)
-            tbr_tb.error($sformatf(
-                         "requester %0d of tbr_llr passed over %0d times while valid", r, passed_over[r]));
+            tbr_tb.error(
+                $sformatf(
+                "requester %0d of tbr_llr passed over %0d times while valid", r, passed_over[r]));
           if (waited[r] > tbr_tb.llr_wait_max) tbr_tb.llr_wait_max = waited[r];
           if (carrier_of(r) < NUM_CARRIERS) tbr_tb.llr_waiting[carrier_of(r)]++;
         end else begin
@@ -1196,7 +1210,7 @@ module tbr_llr_watch
           passed_over[r] = 0;
         end
       end
-      left_waiting = valid & ~take;
+      left_waiting  = valid & ~take;
 
       // Figures
       engines_valid = $countones(i_result_valid);

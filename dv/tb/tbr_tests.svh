@@ -1365,12 +1365,16 @@ task automatic test_b2b_headers(input bit stalls);
 endtask
 
 // RESULT SELECTION IN TBR_LLR
-// A noise symbol at a full cap keeps the threads busy, so the symbol behind
-// it waits in tbr_disp and is loaded one RE a cycle as threads stop. Its REs
-// have cap 1 on noise and so make the same four greedy expansions each, and
-// their results meet the noise results still coming out. The erased REs of a
-// truncated symbol follow through the bypass, and the sink stalls at random.
+// A round sends each carrier a noise symbol at cap 64, a symbol of noise REs
+// at cap 1, which all make the same four greedy expansions, and a truncated
+// symbol closed out with erased REs. The sink is held off until the reorder
+// slots are full and the source backs up, so when it returns tbr_disp loads
+// the queued REs back to back as slots free. The short searches then finish
+// within a few cycles of each other on many engines, together with the long
+// ones loaded earlier and the erased REs in the bypass. Between the holds
+// the sink stalls at random.
 localparam int SELECT_GROUP = 8;
+localparam int SELECT_RE = 64;
 
 function automatic void llr_figures_clear();
   llr_takes = 0;
@@ -1384,10 +1388,10 @@ function automatic void llr_figures_clear();
   for (int c = 0; c < CARRIERS; c++) llr_records[c] = 0;
 endfunction
 
-// Fill, quick and truncated symbols of one carrier, three descriptors
+// Three descriptors of one carrier
 task automatic select_round(input int c, input int symbol);
-  desc_s fill = make_desc(symbol % 14, 4 * NUM_ENGINES, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
-  desc_s quick = make_desc((symbol + 1) % 14, 4 * NUM_ENGINES, 2, 2, 4, SELECT_GROUP);
+  desc_s fill = make_desc(symbol % 14, SELECT_RE, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
+  desc_s quick = make_desc((symbol + 1) % 14, SELECT_RE, 2, 2, 4, SELECT_GROUP);
   desc_s cut = make_desc((symbol + 2) % 14, 6 * SELECT_GROUP, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
   fill.cap  = 64;
   quick.cap = 1;
@@ -1398,6 +1402,21 @@ task automatic select_round(input int c, input int symbol);
   send(c, fill);
   send(c, quick);
   send(c, cut, ERR_TRUNCATE, 1);
+endtask
+
+// Holds the sink off until the source has stalled for 64 cycles in a row or
+// has nothing left, then lets it stall at random
+task automatic select_hold();
+  int stalled = 0;
+  phase = "sink held";
+  sink_hold = 1'b1;
+  for (int k = 0; k < 4000 && stalled < 64 && (tb_src_pending() > 0 || src_have); k++) begin
+    tick();
+    stalled = s_tvalid && !s_tready ? stalled + 1 : 0;
+  end
+  if (stalled < 64) wait_cycles(300);
+  sink_hold = 1'b0;
+  set_sink(55, 211, 90);
 endtask
 
 // Every RE the model gives a carrier left tbr_llr exactly once and reached
@@ -1424,42 +1443,38 @@ function automatic void select_report();
       "MEASURED %s: %0d cycles with the bypass and an engine offering, %0d backlog cycles with %0d takes, longest wait %0d cycles",
       test_name, llr_mixed_cycles, llr_backlog_cycles, llr_backlog_takes, llr_wait_max);
   if (2 * llr_busy_max < NUM_ENGINES)
-    error($sformatf("at most %0d of %0d engines offered a result at once", llr_busy_max,
-                    NUM_ENGINES));
+    error($sformatf("at most %0d of %0d engines offered a result at once", llr_busy_max, NUM_ENGINES
+          ));
   if (llr_mixed_cycles == 0) error("the bypass never met an engine result");
   if (llr_backlog_cycles == 0) error("no record waited at tbr_llr");
 endfunction
 
 task automatic test_result_select(input int rounds);
-  int pushed[CARRIERS];
   llr_figures_clear();
-  set_sink(55, 211, 90);
-  for (int c = 0; c < CARRIERS; c++) pushed[c] = 0;
-  for (int round = 0; round < rounds; round++)
-    for (int c = 0; c < CARRIERS; c++) begin
-      wait_queue_room(c, pushed[c], DESC_DEPTH - 2);
-      select_round(c, 3 * round + 5 * c);
-      pushed[c] += 3;
-    end
+  for (int round = 0; round < rounds; round++) begin
+    for (int c = 0; c < CARRIERS; c++) select_round(c, 3 * round + 5 * c);
+    select_hold();
+    wait_source_empty();
+  end
   drain();
   select_report();
   for (int c = 0; c < CARRIERS; c++) select_re_check(c);
 endtask
 
-// The abort of carrier 0 comes while results of carrier 0 wait at tbr_llr, so
-// some are taken stale. They must give no LLR record and no refund.
+// Carrier 0 is aborted while three or more of its records wait at tbr_llr,
+// so some are taken stale. They must give no LLR record and no refund.
 task automatic test_result_select_abort();
   int value;
   int victim = 0;
   int other = CARRIERS - 1;
   desc_s d;
   llr_figures_clear();
-  set_sink(55, 211, 90);
-  for (int round = 0; round < 2; round++)
-    for (int c = 0; c < CARRIERS; c++) select_round(c, 3 * round + 5 * c);
+  for (int c = 0; c < CARRIERS; c++) select_round(c, 5 * c);
+  select_hold();
+  for (int c = 0; c < CARRIERS; c++) select_round(c, 3 + 5 * c);
 
   phase = "abort point";
-  while (llr_waiting[victim] < 3 || out_beats[victim] == 0) tick();
+  while (llr_waiting[victim] < 3) tick();
   $display("abort at cycle %0d: %0d records of carrier %0d waiting at tbr_llr, %0d stale so far",
            cycle, llr_waiting[victim], victim, llr_stale);
   apb_write(tb_reg_addr("ABORT", 0), 1 << victim);

@@ -1365,14 +1365,15 @@ task automatic test_b2b_headers(input bit stalls);
 endtask
 
 // RESULT SELECTION IN TBR_LLR
-// A round sends each carrier a noise symbol at cap 64, a symbol of noise REs
-// at cap 1, which all make the same four greedy expansions, and a truncated
-// symbol closed out with erased REs. The sink is held off until the reorder
-// slots are full and the source backs up, so when it returns tbr_disp loads
-// the queued REs back to back as slots free. The short searches then finish
-// within a few cycles of each other on many engines, together with the long
-// ones loaded earlier and the erased REs in the bypass. Between the holds
-// the sink stalls at random.
+// A round sends each carrier a truncated symbol closed out with 126 erased
+// REs, a noise symbol at cap 64, a symbol of noise REs at cap 1, which all
+// make the same four greedy expansions, and a second truncated symbol. The
+// sink is held off until the erased REs hold every reorder slot, so the
+// searched REs queue in tbr_disp. When the sink returns, tbr_disp loads them
+// back to back as slots free, and the short searches finish within a few
+// cycles of each other on many engines, together with the long ones loaded
+// just before and the erased REs behind them in the bypass. Between the
+// holds the sink stalls at random.
 localparam int SELECT_GROUP = 8;
 localparam int SELECT_RE = 64;
 
@@ -1388,33 +1389,39 @@ function automatic void llr_figures_clear();
   for (int c = 0; c < CARRIERS; c++) llr_records[c] = 0;
 endfunction
 
-// Three descriptors of one carrier
-task automatic select_round(input int c, input int symbol);
-  desc_s fill = make_desc(symbol % 14, SELECT_RE, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
-  desc_s quick = make_desc((symbol + 1) % 14, SELECT_RE, 2, 2, 4, SELECT_GROUP);
-  desc_s cut = make_desc((symbol + 2) % 14, 6 * SELECT_GROUP, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
-  fill.cap  = 64;
-  quick.cap = 1;
+// Four descriptors per carrier, the carriers alternating, so that both fill
+// their reorder slots before the front end backs up
+task automatic select_round(input int symbol);
+  desc_s kinds[4];
+  kinds[0] = make_desc(symbol % 14, REORDER_DEPTH, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
+  kinds[1] = make_desc((symbol + 1) % 14, SELECT_RE, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
+  kinds[2] = make_desc((symbol + 2) % 14, SELECT_RE, 2, 2, 4, SELECT_GROUP);
+  kinds[3] = make_desc((symbol + 3) % 14, 6 * SELECT_GROUP, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
+  kinds[1].cap = 64;
+  kinds[2].cap = 1;
   tb_stim_option("noise_only", 1.0);
-  push_ok(c, fill);
-  push_ok(c, quick);
-  push_ok(c, cut);
-  send(c, fill);
-  send(c, quick);
-  send(c, cut, ERR_TRUNCATE, 1);
+  for (int c = 0; c < CARRIERS; c++) foreach (kinds[k]) push_ok(c, kinds[k]);
+  foreach (kinds[k])
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (k == 0 || k == 3) send(c, kinds[k], ERR_TRUNCATE, 1);
+      else send(c, kinds[k]);
+    end
 endtask
 
-// Holds the sink off until the source has stalled for 64 cycles in a row or
-// has nothing left, then lets it stall at random
+// Holds the sink off until every carrier holds all its reorder slots, as the
+// engine monitor counts them
 task automatic select_hold();
-  int stalled = 0;
+  longint start = cycle;
+  bit full = 1'b0;
   phase = "sink held";
   sink_hold = 1'b1;
-  for (int k = 0; k < 4000 && stalled < 64 && (tb_src_pending() > 0 || src_have); k++) begin
+  while (!full && cycle - start < 4000) begin
     tick();
-    stalled = s_tvalid && !s_tready ? stalled + 1 : 0;
+    full = 1'b1;
+    for (int c = 0; c < CARRIERS; c++) if (slots_held[c] < REORDER_DEPTH) full = 1'b0;
   end
-  if (stalled < 64) wait_cycles(300);
+  if (!full) error("the reorder slots never filled while the sink was held");
+  $display("sink held for %0d cycles", cycle - start);
   sink_hold = 1'b0;
   set_sink(55, 211, 90);
 endtask
@@ -1451,12 +1458,16 @@ endfunction
 
 task automatic test_result_select(input int rounds);
   llr_figures_clear();
+  engine_monitor_clear();
+  engine_measure = 1'b1;
+  tb_stim_option("noise_only", 1.0);
   for (int round = 0; round < rounds; round++) begin
-    for (int c = 0; c < CARRIERS; c++) select_round(c, 3 * round + 5 * c);
+    select_round(4 * round);
     select_hold();
     wait_source_empty();
   end
   drain();
+  engine_measure = 1'b0;
   select_report();
   for (int c = 0; c < CARRIERS; c++) select_re_check(c);
 endtask
@@ -1467,14 +1478,20 @@ task automatic test_result_select_abort();
   int value;
   int victim = 0;
   int other = CARRIERS - 1;
+  longint start;
   desc_s d;
   llr_figures_clear();
-  for (int c = 0; c < CARRIERS; c++) select_round(c, 5 * c);
+  engine_monitor_clear();
+  engine_measure = 1'b1;
+  select_round(0);
+  select_round(4);
   select_hold();
-  for (int c = 0; c < CARRIERS; c++) select_round(c, 3 + 5 * c);
+  engine_measure = 1'b0;
 
   phase = "abort point";
-  while (llr_waiting[victim] < 3) tick();
+  start = cycle;
+  while (llr_waiting[victim] < 3 && cycle - start < 4000) tick();
+  if (llr_waiting[victim] < 3) error("never three records of carrier 0 waiting at tbr_llr");
   $display("abort at cycle %0d: %0d records of carrier %0d waiting at tbr_llr, %0d stale so far",
            cycle, llr_waiting[victim], victim, llr_stale);
   apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
@@ -1497,9 +1514,9 @@ task automatic test_result_select_abort();
     error($sformatf("carrier %0d sent %0d abort beats", victim, abort_beats[victim]));
   check_last_sizes(victim, '{packet_bytes_of(d)});
   if (other != victim) begin
-    if (packet_sizes[other].size() != 6)
+    if (packet_sizes[other].size() != 8)
       error($sformatf(
-            "carrier %0d: %0d packets for 6 descriptors", other, packet_sizes[other].size()));
+            "carrier %0d: %0d packets for 8 descriptors", other, packet_sizes[other].size()));
     select_re_check(other);
   end
 endtask
@@ -1555,7 +1572,7 @@ task automatic run_test(input string name);
     "abort_overlap": test_abort_overlap();
     "b2b_headers": test_b2b_headers(1'b0);
     "b2b_headers_stall": test_b2b_headers(1'b1);
-    "result_select": test_result_select(plusarg_int("ROUNDS", 3));
+    "result_select": test_result_select(plusarg_int("ROUNDS", 2));
     "result_select_abort": test_result_select_abort();
     default: error($sformatf("no test named %s", name));
   endcase

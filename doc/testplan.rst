@@ -199,20 +199,22 @@ logs, for example ``abort.large``.
      - As ``b2b_headers`` with the source at 60% and the sink at 70%
    * - ``result_select``
      - both
-     - Three rounds per carrier of a noise symbol at cap 64 that fills the
-       threads, a symbol of cap-1 noise REs, which all make the same four
-       greedy expansions and are loaded one a cycle as threads stop, and a
-       truncated symbol whose erased REs pass through the bypass. The sink
-       runs at 55% with long stalls. Fails unless half the engines offer a
-       result in one cycle, the bypass meets an engine result and some
-       record waits at tbr_llr. Every model RE must leave tbr_llr once and
-       reach the output
+     - Two rounds, each sending both carriers a truncated symbol closed out
+       with 126 erased REs, a noise symbol at cap 64, a symbol of cap-1
+       noise REs, which all make the same four greedy expansions, and a
+       second truncated symbol. The sink is held off until the erased REs
+       hold every reorder slot, so the searched REs queue in tbr_disp and
+       are loaded back to back when it returns, then runs at 55% with long
+       stalls. Fails unless half the engines offer a result in one cycle,
+       the bypass meets an engine result and some record waits at tbr_llr.
+       Every model RE must leave tbr_llr once and reach the output. The
+       large build also runs ``+SEED=2``
    * - ``result_select_abort``
      - both
-     - Two such rounds per carrier, with carrier 0 aborted while three or
+     - Both rounds queued at once, with carrier 0 aborted while three or
        more of its records wait at tbr_llr. At least one stale record must
        reach tbr_llr. Carrier 0 then runs a new job, and carrier 1 must give
-       its six packets with every RE once
+       its eight packets with every RE once
 
 Features
 --------

@@ -1469,7 +1469,14 @@ task automatic test_result_select(input int rounds);
   drain();
   engine_measure = 1'b0;
   select_report();
-  for (int c = 0; c < CARRIERS; c++) select_re_check(c);
+  for (int c = 0; c < CARRIERS; c++) begin
+    int framing;
+    select_re_check(c);
+    apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, framing);
+    if (framing != 2 * rounds)
+      error($sformatf(
+            "carrier %0d CNT_FRAMING %0d after %0d truncated symbols", c, framing, 2 * rounds));
+  end
 endtask
 
 // Carrier 0 is aborted while three or more of its records wait at tbr_llr,

@@ -408,7 +408,8 @@ The top-level testbench also binds a checker to the ports of tbr_llr
 (``tbr_llr_watch``), so every top-level test checks the result selection
 with the engines and tbr_disp in place of the LLR bench's drivers:
 
-- at most one record is taken per cycle, and none in reset,
+- at most one record is taken per cycle, and from the second cycle of
+  reset on no ready meets a valid,
 - a record that is not stale gives one refund in the next cycle and one LLR
   record in take order, both equal to what the model gives for the result
   taken, and a stale record gives neither,

@@ -1056,7 +1056,8 @@ endmodule
 // take order, equal to the model's for the result taken. A stale record gives
 // neither. A requester held valid is served before any other is served twice,
 // and once tbr_egr has been ready for four cycles a record left waiting from
-// the cycle before must see a record taken.
+// the cycle before must see a record taken. From the second cycle of reset no
+// ready meets a valid.
 module tbr_llr_watch
   import tbr_pkg::*;
 (
@@ -1091,6 +1092,7 @@ module tbr_llr_watch
   int passed_over[REQUESTERS];  // records taken from others meanwhile
   int waited[REQUESTERS];
   int ready_run = 0;
+  bit reset_seen = 1'b0;  // reset was low in the cycle before
 
   function automatic bit stale(re_tag_t tag);
     if (int'(tag.carrier) >= NUM_CARRIERS) return 1'b1;
@@ -1113,7 +1115,9 @@ module tbr_llr_watch
     for (int c = 0; c < NUM_CARRIERS; c++) tbr_tb.llr_waiting[c] = 0;
 
     if (!i_rst_n) begin
-      if (take != '0) tbr_tb.error("tbr_llr took a record in reset");
+      // A ready from a flop can still be high in the first cycle of reset
+      if (take != '0 && reset_seen) tbr_tb.error("tbr_llr ready met a valid in reset");
+      reset_seen = 1'b1;
       expected.delete();
       refund_due = 1'b0;
       left_waiting = '0;
@@ -1123,6 +1127,8 @@ module tbr_llr_watch
         passed_over[r] = 0;
       end
     end else begin
+      reset_seen = 1'b0;
+
       // Record taken
       if ($countones(take) > 1)
         tbr_tb.error($sformatf("tbr_llr took %0d records in one cycle (%b)", $countones(take), take

@@ -211,8 +211,9 @@ logs, for example ``abort.large``.
        large build also runs ``+SEED=2``
    * - ``result_select_abort``
      - both
-     - Both rounds queued at once, with carrier 0 aborted while three or
-       more of its records wait at tbr_llr. At least one stale record must
+     - The same rounds with every descriptor pushed ahead, and carrier 0
+       aborted in the first cycle in which a quarter of the engines offer a
+       result and three or more records of carrier 0 wait at tbr_llr. At least one stale record must
        reach tbr_llr. Carrier 0 then runs a new job, and carrier 1 must give
        its eight packets with every RE once
 

@@ -266,6 +266,7 @@ module tbr_tb;
   longint llr_stale = 0;
   longint llr_records[CARRIERS];  // LLR records that left tbr_llr
   int llr_waiting[CARRIERS];  // records offered and not taken in this cycle
+  int llr_offering = 0;  // engines offering a result in this cycle
   int llr_busy_max = 0;  // most engines offering a result in one cycle
   longint llr_busy_cycles = 0;  // half the engines or more offering
   longint llr_mixed_cycles = 0;  // the bypass and an engine offering together
@@ -1113,6 +1114,7 @@ module tbr_llr_watch
     valid = {i_bypass_valid, i_result_valid};
     take  = valid & {i_bypass_ready, i_result_ready};
     for (int c = 0; c < NUM_CARRIERS; c++) tbr_tb.llr_waiting[c] = 0;
+    tbr_tb.llr_offering = 0;
 
     if (!i_rst_n) begin
       // A ready from a flop can still be high in the first cycle of reset
@@ -1216,10 +1218,11 @@ module tbr_llr_watch
           passed_over[r] = 0;
         end
       end
-      left_waiting  = valid & ~take;
+      left_waiting = valid & ~take;
 
       // Figures
       engines_valid = $countones(i_result_valid);
+      tbr_tb.llr_offering = engines_valid;
       if (engines_valid > tbr_tb.llr_busy_max) tbr_tb.llr_busy_max = engines_valid;
       if (2 * engines_valid >= NUM_ENGINES) tbr_tb.llr_busy_cycles++;
       if (i_bypass_valid && engines_valid > 0) tbr_tb.llr_mixed_cycles++;

@@ -1391,22 +1391,41 @@ endfunction
 
 // Four descriptors per carrier, the carriers alternating, so that both fill
 // their reorder slots before the front end backs up
-task automatic select_round(input int symbol);
-  desc_s kinds[4];
+function automatic void select_kinds(input int symbol, output desc_s kinds[4]);
   kinds[0] = make_desc(symbol % 14, REORDER_DEPTH, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
   kinds[1] = make_desc((symbol + 1) % 14, SELECT_RE, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
   kinds[2] = make_desc((symbol + 2) % 14, SELECT_RE, 2, 2, 4, SELECT_GROUP);
   kinds[3] = make_desc((symbol + 3) % 14, 6 * SELECT_GROUP, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
   kinds[1].cap = 64;
   kinds[2].cap = 1;
-  tb_stim_option("noise_only", 1.0);
+endfunction
+
+task automatic select_push(input int symbol);
+  desc_s kinds[4];
+  select_kinds(symbol, kinds);
   for (int c = 0; c < CARRIERS; c++) foreach (kinds[k]) push_ok(c, kinds[k]);
+endtask
+
+task automatic select_send(input int symbol);
+  desc_s kinds[4];
+  select_kinds(symbol, kinds);
+  tb_stim_option("noise_only", 1.0);
   foreach (kinds[k])
     for (int c = 0; c < CARRIERS; c++) begin
       if (k == 0 || k == 3) send(c, kinds[k], ERR_TRUNCATE, 1);
       else send(c, kinds[k]);
     end
 endtask
+
+task automatic select_round(input int symbol);
+  select_push(symbol);
+  select_send(symbol);
+endtask
+
+function automatic bit select_slots_full();
+  for (int c = 0; c < CARRIERS; c++) if (slots_held[c] < REORDER_DEPTH) return 1'b0;
+  return 1'b1;
+endfunction
 
 // Holds the sink off until every carrier holds all its reorder slots, as the
 // engine monitor counts them
@@ -1417,8 +1436,7 @@ task automatic select_hold();
   sink_hold = 1'b1;
   while (!full && cycle - start < 4000) begin
     tick();
-    full = 1'b1;
-    for (int c = 0; c < CARRIERS; c++) if (slots_held[c] < REORDER_DEPTH) full = 1'b0;
+    full = select_slots_full();
   end
   if (!full) error("the reorder slots never filled while the sink was held");
   $display("sink held for %0d cycles", cycle - start);
@@ -1442,14 +1460,14 @@ function automatic void select_re_check(input int c);
   if (missing != 0) error($sformatf("carrier %0d: %0d REs never left the block", c, missing));
 endfunction
 
-function automatic void select_report();
+function automatic void select_report(input int least_offering);
   $display(
       "MEASURED %s: %0d records taken (%0d stale), at most %0d engines offering at once, %0d cycles with half or more",
       test_name, llr_takes, llr_stale, llr_busy_max, llr_busy_cycles);
   $display(
       "MEASURED %s: %0d cycles with the bypass and an engine offering, %0d backlog cycles with %0d takes, longest wait %0d cycles",
       test_name, llr_mixed_cycles, llr_backlog_cycles, llr_backlog_takes, llr_wait_max);
-  if (2 * llr_busy_max < NUM_ENGINES)
+  if (llr_busy_max < least_offering)
     error($sformatf("at most %0d of %0d engines offered a result at once", llr_busy_max, NUM_ENGINES
           ));
   if (llr_mixed_cycles == 0) error("the bypass never met an engine result");
@@ -1468,7 +1486,7 @@ task automatic test_result_select(input int rounds);
   end
   drain();
   engine_measure = 1'b0;
-  select_report();
+  select_report(NUM_ENGINES / 2);
   for (int c = 0; c < CARRIERS; c++) begin
     int framing;
     select_re_check(c);
@@ -1479,34 +1497,60 @@ task automatic test_result_select(input int rounds);
   end
 endtask
 
-// Carrier 0 is aborted while three or more of its records wait at tbr_llr,
-// so some are taken stale. They must give no LLR record and no refund.
-task automatic test_result_select_abort();
+// Carrier 0 is aborted in the first cycle in which a quarter of the engines
+// offer a result and three or more records of carrier 0 wait at tbr_llr, so some are
+// taken stale. They must give no LLR record and no refund. The rounds run as
+// in result_select, with every descriptor pushed ahead, so that no APB access
+// is in progress when the abort comes.
+task automatic select_abort(input int victim);
   int value;
-  int victim = 0;
-  int other = CARRIERS - 1;
-  longint start;
-  desc_s d;
-  llr_figures_clear();
-  engine_monitor_clear();
-  engine_measure = 1'b1;
-  select_round(0);
-  select_round(4);
-  select_hold();
-  engine_measure = 1'b0;
-
-  phase = "abort point";
-  start = cycle;
-  while (llr_waiting[victim] < 3 && cycle - start < 4000) tick();
-  if (llr_waiting[victim] < 3) error("never three records of carrier 0 waiting at tbr_llr");
-  $display("abort at cycle %0d: %0d records of carrier %0d waiting at tbr_llr, %0d stale so far",
-           cycle, llr_waiting[victim], victim, llr_stale);
+  $display(
+      "abort at cycle %0d: %0d engines offering, %0d records of carrier %0d waiting at tbr_llr",
+      cycle, llr_offering, llr_waiting[victim], victim);
   apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
   value = 1 << victim;
   for (int k = 0; k < 4000 && value[victim]; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
   if (value[victim]) error("ABORT still in progress after 4000 accesses");
   apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
   if (!value[8*victim+6]) error("abort-finished cause not set");
+endtask
+
+task automatic abort_tick(input int victim, inout bit done);
+  tick();
+  if (!done && llr_waiting[victim] >= 3 && 4 * llr_offering >= NUM_ENGINES) begin
+    done = 1'b1;
+    sink_hold = 1'b0;
+    select_abort(victim);
+  end
+endtask
+
+task automatic test_result_select_abort();
+  int victim = 0;
+  int other = CARRIERS - 1;
+  longint start;
+  bit done = 1'b0;
+  desc_s d;
+  llr_figures_clear();
+  engine_monitor_clear();
+  engine_measure = 1'b1;
+  for (int round = 0; round < 2; round++) select_push(4 * round);
+  for (int round = 0; round < 2; round++) begin
+    select_send(4 * round);
+    phase = "sink held";
+    start = cycle;
+    sink_hold = 1'b1;
+    while (!done && !select_slots_full() && cycle - start < 4000) abort_tick(victim, done);
+    sink_hold = 1'b0;
+    set_sink(55, 211, 90);
+    phase = "source empty";
+    while (!done && (tb_src_pending() > 0 || src_have || s_tvalid)) abort_tick(victim, done);
+  end
+  phase = "abort point";
+  start = cycle;
+  while (!done && cycle - start < 4000) abort_tick(victim, done);
+  engine_measure = 1'b0;
+  if (!done)
+    error("never a quarter of the engines offering with three records of carrier 0 waiting");
 
   // The aborted carrier takes a new job normally
   tb_stim_option("noise_only", 0.0);
@@ -1515,7 +1559,7 @@ task automatic test_result_select_abort();
   send(victim, d);
   drain();
 
-  select_report();
+  select_report(NUM_ENGINES / 4);
   if (llr_stale == 0) error("no stale record reached tbr_llr");
   if (abort_beats[victim] > 1)
     error($sformatf("carrier %0d sent %0d abort beats", victim, abort_beats[victim]));

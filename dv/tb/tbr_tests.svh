@@ -1123,6 +1123,8 @@ typedef struct {
 b2b_item_s b2b_items[$];
 int b2b_sizes[CARRIERS][$];
 int b2b_framing[CARRIERS];
+int b2b_pairs_sent;  // header beats queued right behind a header beat
+bit b2b_header_last;  // the last beat queued was a header
 
 // Input monitor
 bit b2b_measure;
@@ -1139,7 +1141,15 @@ int b2b_after_group;  // channel beat in the cycle after an RE beat
 
 always @(posedge clk) begin
   b2b_cycle <= b2b_cycle + 1;
-  if (rst_n && b2b_measure && s_tvalid && s_tready) begin
+  if (!rst_n) begin
+    b2b_cycle <= 1;
+    b2b_prev_cycle <= 0;
+    b2b_header_pairs <= 0;
+    b2b_after_header <= 0;
+    b2b_after_header_same <= 0;
+    b2b_after_tlast <= 0;
+    b2b_after_group <= 0;
+  end else if (b2b_measure && s_tvalid && s_tready) begin
     if (b2b_prev_cycle > 0 && s_tuser[1:0] == 2'd0 && b2b_prev_kind == 2'd0)
       b2b_header_pairs <= b2b_header_pairs + 1;
     if (b2b_prev_cycle == b2b_cycle - 1) begin
@@ -1181,6 +1191,10 @@ task automatic b2b_round();
       B2B_TLAST: void'(tb_stim_header(c, d.symbol, 1));
       default:   ;
     endcase
+    if (b2b_items[k].how != B2B_SKIP) begin
+      if (b2b_header_last) b2b_pairs_sent++;
+      b2b_header_last = b2b_items[k].how != B2B_WHOLE;
+    end
     b2b_sizes[c].push_back(packet_bytes_of(d));
     if (b2b_items[k].how != B2B_WHOLE) b2b_framing[c]++;
   end
@@ -1264,6 +1278,8 @@ task automatic test_b2b_headers(input bit stalls);
   int c1 = CARRIERS - 1;
   int rounds = plusarg_int("ROUNDS", 12);
   for (int c = 0; c < CARRIERS; c++) b2b_framing[c] = 0;
+  b2b_pairs_sent  = 0;
+  b2b_header_last = 1'b0;
   if (stalls) begin
     src_rate = 60;
     set_sink(70);
@@ -1334,11 +1350,226 @@ task automatic test_b2b_headers(input bit stalls);
   $display(
       "MEASURED %s: %0d headers behind a header, %0d of them in the next cycle (same carrier %0d)",
       test_name, b2b_header_pairs, b2b_after_header, b2b_after_header_same);
+  if (b2b_header_pairs != b2b_pairs_sent)
+    error($sformatf(
+          "%0d headers accepted right behind a header, the stimulus queued %0d",
+          b2b_header_pairs,
+          b2b_pairs_sent
+          ));
+  if (b2b_pairs_sent == 0) error("the stimulus queued no header behind a header");
   $display(
       "MEASURED %s: headers in the cycle after a TLAST %0d, channel beats after an RE beat %0d",
       test_name, b2b_after_tlast, b2b_after_group);
   if (!stalls && (b2b_after_header_same == 0 || b2b_after_tlast == 0 || b2b_after_group == 0))
     error("no header accepted right behind a header, a TLAST or a group's last beat");
+endtask
+
+// RESULT SELECTION IN TBR_LLR
+// A round sends each carrier a truncated symbol closed out with 126 erased
+// REs, a noise symbol at cap 64, a symbol of noise REs at cap 1, which all
+// make the same four greedy expansions, and a second truncated symbol. The
+// sink is held off until the erased REs hold every reorder slot, so the
+// searched REs queue in tbr_disp. When the sink returns, tbr_disp loads them
+// back to back as slots free, and the short searches finish within a few
+// cycles of each other on many engines, together with the long ones loaded
+// just before and the erased REs behind them in the bypass. Between the
+// holds the sink stalls at random.
+localparam int SELECT_GROUP = 8;
+localparam int SELECT_RE = 64;
+
+function automatic void llr_figures_clear();
+  llr_takes = 0;
+  llr_stale = 0;
+  llr_busy_max = 0;
+  llr_busy_cycles = 0;
+  llr_mixed_cycles = 0;
+  llr_backlog_cycles = 0;
+  llr_backlog_takes = 0;
+  llr_wait_max = 0;
+  for (int c = 0; c < CARRIERS; c++) llr_records[c] = 0;
+endfunction
+
+// Four descriptors per carrier, the carriers alternating, so that both fill
+// their reorder slots before the front end backs up
+function automatic void select_kinds(input int symbol, output desc_s kinds[4]);
+  kinds[0] = make_desc(symbol % 14, REORDER_DEPTH, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
+  kinds[1] = make_desc((symbol + 1) % 14, SELECT_RE, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
+  kinds[2] = make_desc((symbol + 2) % 14, SELECT_RE, 2, 2, 4, SELECT_GROUP);
+  kinds[3] = make_desc((symbol + 3) % 14, 6 * SELECT_GROUP, 2, 2, MAX_QAM_BITS, SELECT_GROUP);
+  kinds[1].cap = 64;
+  kinds[2].cap = 1;
+endfunction
+
+task automatic select_push(input int symbol);
+  desc_s kinds[4];
+  select_kinds(symbol, kinds);
+  for (int c = 0; c < CARRIERS; c++) foreach (kinds[k]) push_ok(c, kinds[k]);
+endtask
+
+task automatic select_send(input int symbol);
+  desc_s kinds[4];
+  select_kinds(symbol, kinds);
+  tb_stim_option("noise_only", 1.0);
+  foreach (kinds[k])
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (k == 0 || k == 3) send(c, kinds[k], ERR_TRUNCATE, 1);
+      else send(c, kinds[k]);
+    end
+endtask
+
+task automatic select_round(input int symbol);
+  select_push(symbol);
+  select_send(symbol);
+endtask
+
+function automatic bit select_slots_full();
+  for (int c = 0; c < CARRIERS; c++) if (slots_held[c] < REORDER_DEPTH) return 1'b0;
+  return 1'b1;
+endfunction
+
+// Holds the sink off until every carrier holds all its reorder slots, as the
+// engine monitor counts them
+task automatic select_hold();
+  longint start = cycle;
+  bit full = 1'b0;
+  phase = "sink held";
+  sink_hold = 1'b1;
+  while (!full && cycle - start < 4000) begin
+    tick();
+    full = select_slots_full();
+  end
+  if (!full) error("the reorder slots never filled while the sink was held");
+  $display("sink held for %0d cycles", cycle - start);
+  sink_hold = 1'b0;
+  set_sink(55, 211, 90);
+endtask
+
+// Every RE the model gives a carrier left tbr_llr exactly once and reached
+// the output
+function automatic void select_re_check(input int c);
+  int sat, rank, cap, pos, count = 0, missing = 0;
+  for (int i = 0; tbr_dpi_model_re_flags(model, c, i, sat, rank, cap, pos) != 0; i++) begin
+    count++;
+    if (pos < 0 || pos >= out_cycle[c].size() || out_cycle[c][pos] < 0) missing++;
+  end
+  $display("carrier %0d: %0d REs from the model, %0d LLR records from tbr_llr", c, count,
+           llr_records[c]);
+  if (longint'(count) != llr_records[c])
+    error($sformatf(
+          "carrier %0d: tbr_llr sent %0d LLR records for %0d REs", c, llr_records[c], count));
+  if (missing != 0) error($sformatf("carrier %0d: %0d REs never left the block", c, missing));
+endfunction
+
+function automatic void select_report(input int least_offering);
+  $display(
+      "MEASURED %s: %0d records taken (%0d stale), at most %0d engines offering at once, %0d cycles with half or more",
+      test_name, llr_takes, llr_stale, llr_busy_max, llr_busy_cycles);
+  $display(
+      "MEASURED %s: %0d cycles with the bypass and an engine offering, %0d backlog cycles with %0d takes, longest wait %0d cycles",
+      test_name, llr_mixed_cycles, llr_backlog_cycles, llr_backlog_takes, llr_wait_max);
+  if (llr_busy_max < least_offering)
+    error($sformatf("at most %0d of %0d engines offered a result at once", llr_busy_max, NUM_ENGINES
+          ));
+  if (llr_mixed_cycles == 0) error("the bypass never met an engine result");
+  if (llr_backlog_cycles == 0) error("no record waited at tbr_llr");
+endfunction
+
+task automatic test_result_select(input int rounds);
+  llr_figures_clear();
+  engine_monitor_clear();
+  engine_measure = 1'b1;
+  tb_stim_option("noise_only", 1.0);
+  for (int round = 0; round < rounds; round++) begin
+    select_round(4 * round);
+    select_hold();
+    wait_source_empty();
+  end
+  drain();
+  engine_measure = 1'b0;
+  select_report(NUM_ENGINES / 2);
+  for (int c = 0; c < CARRIERS; c++) begin
+    int framing;
+    select_re_check(c);
+    apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, framing);
+    if (framing != 2 * rounds)
+      error($sformatf(
+            "carrier %0d CNT_FRAMING %0d after %0d truncated symbols", c, framing, 2 * rounds));
+  end
+endtask
+
+// Carrier 0 is aborted in the first cycle in which a quarter of the engines
+// offer a result and three or more records of carrier 0 wait at tbr_llr, so some are
+// taken stale. They must give no LLR record and no refund. The rounds run as
+// in result_select, with every descriptor pushed ahead, so that no APB access
+// is in progress when the abort comes.
+task automatic select_abort(input int victim);
+  int value;
+  $display(
+      "abort at cycle %0d: %0d engines offering, %0d records of carrier %0d waiting at tbr_llr",
+      cycle, llr_offering, llr_waiting[victim], victim);
+  apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
+  value = 1 << victim;
+  for (int k = 0; k < 4000 && value[victim]; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (value[victim]) error("ABORT still in progress after 4000 accesses");
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+  if (!value[8*victim+6]) error("abort-finished cause not set");
+endtask
+
+task automatic abort_tick(input int victim, inout bit done);
+  tick();
+  if (!done && llr_waiting[victim] >= 3 && 4 * llr_offering >= NUM_ENGINES) begin
+    done = 1'b1;
+    sink_hold = 1'b0;
+    select_abort(victim);
+  end
+endtask
+
+task automatic test_result_select_abort();
+  int victim = 0;
+  int other = CARRIERS - 1;
+  longint start;
+  bit done = 1'b0;
+  desc_s d;
+  llr_figures_clear();
+  engine_monitor_clear();
+  engine_measure = 1'b1;
+  for (int round = 0; round < 2; round++) select_push(4 * round);
+  for (int round = 0; round < 2; round++) begin
+    select_send(4 * round);
+    phase = "sink held";
+    start = cycle;
+    sink_hold = 1'b1;
+    while (!done && !select_slots_full() && cycle - start < 4000) abort_tick(victim, done);
+    sink_hold = 1'b0;
+    set_sink(55, 211, 90);
+    phase = "source empty";
+    while (!done && (tb_src_pending() > 0 || src_have || s_tvalid)) abort_tick(victim, done);
+  end
+  phase = "abort point";
+  start = cycle;
+  while (!done && cycle - start < 4000) abort_tick(victim, done);
+  engine_measure = 1'b0;
+  if (!done)
+    error("never a quarter of the engines offering with three records of carrier 0 waiting");
+
+  // The aborted carrier takes a new job normally
+  tb_stim_option("noise_only", 0.0);
+  d = make_desc(9, 16, 1, 2, 4, 4);
+  push_ok(victim, d);
+  send(victim, d);
+  drain();
+
+  select_report(NUM_ENGINES / 4);
+  if (llr_stale == 0) error("no stale record reached tbr_llr");
+  if (abort_beats[victim] > 1)
+    error($sformatf("carrier %0d sent %0d abort beats", victim, abort_beats[victim]));
+  check_last_sizes(victim, '{packet_bytes_of(d)});
+  if (other != victim) begin
+    if (packet_sizes[other].size() != 8)
+      error($sformatf(
+            "carrier %0d: %0d packets for 8 descriptors", other, packet_sizes[other].size()));
+    select_re_check(other);
+  end
 endtask
 
 function automatic int plusarg_int(string name, int fallback);
@@ -1392,6 +1623,8 @@ task automatic run_test(input string name);
     "abort_overlap": test_abort_overlap();
     "b2b_headers": test_b2b_headers(1'b0);
     "b2b_headers_stall": test_b2b_headers(1'b1);
+    "result_select": test_result_select(plusarg_int("ROUNDS", 2));
+    "result_select_abort": test_result_select_abort();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

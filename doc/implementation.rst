@@ -60,6 +60,16 @@ slack, or on an owner without a macro. The owners are the reorder buffers
 (``u_egr``) and the RE wait buffers (``u_rot`` and ``u_irc``). tbr_list is
 synthesized inside tbr_srch.
 
+Most units are mapped with the flow's ABC speed script, which restructures
+the logic in five rounds before mapping it. tbr_qr and tbr_irc are wide adder
+arrays with much setup slack, and they use the flow's area script instead
+(``SYN_AREA_UNITS`` in ``syn/syn.mk``), a single mapping pass followed by gate
+sizing. On one tbr_qr CORDIC stage the speed script takes 26 s of ABC and the
+area script 9 s, and tbr_qr holds 228 such stages. The area script costs
+area. tbr_irc maps to 129,695 um2 with it and to 97,565 um2 with the speed
+script, about a third more, and it meets timing either way (+557 ps and
++646 ps at the slow corner).
+
 ``make synth`` covers the whole large build. The slang front end gives every
 instance its own module, so a single flow run would synthesize sixteen copies
 of the engine. Such a run was stopped after 33 minutes, still in the coarse
@@ -67,7 +77,10 @@ pass. Instead we synthesize every unit on its own, in the folder and with the
 settings of ``make synth-unit``, four units at a time (``SYN_JOBS``). The top
 is synthesized flat with all units as black boxes. The netlists are then
 concatenated, linked by module name and timed by OpenROAD as one flat design,
-so every path between units is timed with the real logic on both sides.
+so every path between units is timed with the real logic on both sides. The
+top shell keeps the units' local parameters on its black-box instances, and
+OpenSTA's Verilog reader refuses a named parameter override, so the overrides
+are removed before linking. No unit has a parameter port.
 
 The engine is the exception. Its netlist first passes its own check, as in
 ``make synth-unit UNIT=tbr_srch``, and ``syn/abstract.tcl`` then writes an
@@ -98,42 +111,53 @@ Link (sender to receiver)               Signals
 ``u_egr`` to ``u_disp``                 Slot free
 ======================================  ==========================================
 
-Measured with ``make synth-units`` (large build, slack in ps, "internal" is
-register to register only):
+Measured with ``make synth-unit`` for each unit (large build, slack in ps,
+"internal" is register to register only):
 
-========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
-Unit      Cells   Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal WC  Result
-========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
-tbr_cmd   9019    1589   0       236.5     399.3     38.4     -6.5     1982.5       pass
-tbr_ing   32208   5603   0       982.1     1316.9    37.8     -6.8     1795.7       pass
-tbr_irc   728361  54108  22      646.1     1408.4    0.0      -6.8     646.1        pass
-tbr_qr                                                                              not finished
-tbr_rot   100066  13986  8       1091.6    1438.1    0.0      0.0      1091.6       pass
-tbr_disp  37391   6230   14      114.8     336.6     0.0      -6.4     1357.1       pass
-tbr_srch  149726  29849  0       229.4     391.1     64.9     5.5      1072.6       pass
-tbr_llr   261757  19334  0       -523.1    34.0      37.8     -6.8     1167.3       fail
-tbr_egr   24538   3452   12      301.9     425.9     0.0      -6.4     1383.9       pass
-========  ======  =====  ======  ========  ========  =======  =======  ===========  ============
+========  =======  ======  ======  ========  ========  =======  =======  ===========  ============
+Unit      Cells    Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal WC  Result
+========  =======  ======  ======  ========  ========  =======  =======  ===========  ============
+tbr_cmd   9019     1589    0       236.5     399.3     38.4     -6.5     1982.5       pass
+tbr_ing   32208    5603    0       982.1     1316.9    37.8     -6.8     1795.7       pass
+tbr_irc   1093701  54108   22      556.9     1204.9    0.0      -6.8     1188.7       pass
+tbr_qr    3015578  159477  40      -94.2     895.2     47.7     -2.0     235.5        fail
+tbr_rot   100066   13986   8       1091.6    1438.1    0.0      0.0      1091.6       pass
+tbr_disp  37391    6230    14      114.8     336.6     0.0      -6.4     1357.1       pass
+tbr_srch  149726   29849   0       229.4     391.1     64.9     5.5      1072.6       pass
+tbr_llr   262302   19367   0       633.8     1150.3    37.8     -6.8     1224.8       pass
+tbr_egr   24538    3452    12      301.9     425.9     0.0      -6.4     1383.9       pass
+========  =======  ======  ======  ========  ========  =======  =======  ===========  ============
 
-The rows come from one ``make synth-units`` run on the present RTL, with
-tbr_irc synthesized in the same folder beside it. The tbr_srch row is the
-retimed engine under the unit settings. The search note gives its figures
+The tbr_irc, tbr_qr and tbr_llr rows come from the netlists of the
+``make synth`` run below, timed by ``make synth-unit`` in the same folder.
+tbr_irc and tbr_qr are mapped with the area script there. The other rows
+come from an earlier ``make synth-units`` run on RTL that is the same for
+those units. The tbr_srch row is the retimed engine under the unit
+settings. The search note gives its figures
 under ``make synth-engine`` and ``make place-engine``. The fast-corner hold
 figures are before placement, where no hold repair has run.
 
-- tbr_llr fails by 523 ps at the slow corner on the path from
-  ``i_result_valid`` to ``o_result_ready``. The 17-way result selection
-  decides the grant combinationally from every requester's valid, so the
-  path runs through the unit and carries both 40% port budgets. Its
-  register to register paths hold 1,167 ps. The grant is to be registered,
-  and that change has not been made.
-- tbr_irc holds 728,361 cells, of which the two ``tbr_irc_apply`` instances
-  and the factor pipeline are most. Its worst path, from the read pointer of
-  the RE wait buffer into the product registers of the RE multipliers, holds
-  646 ps. The wait buffer sits on four fakeregfile macros.
-- tbr_qr had not left Yosys when these figures were taken. After 2.5 hours
-  it was mapping its 228 CORDIC stages with ABC one module at a time, at
-  about 40 seconds a module, with 107 done.
+- tbr_llr used to fail by 523 ps at the slow corner on the path from
+  ``i_result_valid`` to ``o_result_ready``, because the 17-way result
+  selection decided its grant combinationally from every requester's valid.
+  The port owner is now chosen a cycle ahead, so the readies leave flops.
+  Its worst path now runs from ``i_result_valid`` into the owner register
+  and holds 634 ps.
+- tbr_irc is the largest unit after tbr_qr, mostly in its two
+  ``tbr_irc_apply`` instances and the factor pipeline. With the area script
+  its worst path runs from ``i_grp_valid`` into the group store and holds
+  557 ps. Its worst register to register path, from the read pointer of the
+  RE wait buffer into the product registers of the RE apply, holds 1,189 ps.
+  The wait buffer sits on four fakeregfile macros.
+- tbr_qr fails by 94 ps at the slow corner, from the count of its output
+  FIFO to ``o_grp_ready``. The whole pipeline advances only while that FIFO
+  has room, so one compare on the count enables all 159,477 flops and also
+  gates ``o_grp_ready``, which carries the 40% output budget. The same net
+  sets the worst register to register path (+236 ps, into the step
+  sequencer). The room flag is to be registered a cycle ahead, with one more
+  FIFO entry to cover the late stall, and ``o_grp_ready`` is to leave a flop.
+  This is the first complete synthesis of tbr_qr, and the change has not
+  been made.
 - The smallest passing margin is in tbr_disp, 115 ps from ``i_epoch`` to
   ``o_search``, a path that is combinational through the unit and therefore
   also carries both port budgets. Since tbr_ing registers its descriptor
@@ -145,11 +169,14 @@ in tbr_cmd and ends in tbr_disp, so it is one of the links to watch in the
 whole-design figure. The engine's worst register to register path, inside
 the expansion, holds 1,073 ps at the slow corner.
 
-Yosys took 15 minutes for the engine and for tbr_rot, an hour for tbr_llr,
-89 minutes for tbr_irc (one core, most of it in ABC) and 2 to 4 minutes for
-each of the other units, on a machine shared with other jobs. tbr_qr is the
-long pole, because the slang front end gives each of its 228 CORDIC stage
-instances its own module and ABC maps every one apart.
+Yosys took 12 minutes for the engine and for tbr_rot, 24 minutes for
+tbr_llr, 57 minutes for tbr_irc and 2 hours 10 minutes for tbr_qr, and 2 to
+5 minutes for each of the other units, on a machine shared with other jobs.
+tbr_qr is the long pole. It maps to about 3.0 million cells (345,612 um2),
+more than all other units together, and Yosys spent 1 hour 52 minutes of CPU time on
+it, 56 minutes of that in ABC. The slang front end gives each of its 228
+CORDIC stage instances its own module, so ABC maps every stage apart,
+although the four steps hold the same 57 stages.
 
 tbr_llr could not be synthesized at first. Its pipeline stages were declared
 as unpacked arrays, which Yosys infers as memories, and the flow refuses a
@@ -160,11 +187,33 @@ In the large build the reorder buffers of tbr_egr sit on twelve fakeregfile
 macros, the wait buffer of tbr_rot on eight and that of tbr_irc on four, and
 tbr_disp holds fourteen.
 
-Whole-design synthesis has not run to the end. Its first attempt stopped on
-tbr_llr as above, and its second waited on tbr_irc. The third has
-synthesized the top shell and written the engine's abstract view, and waits
-on tbr_qr. The two earlier ``make synth-unit UNIT=tbr_irc`` runs did not
-fail on the RTL:
+Whole-design synthesis
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` has synthesized every part of the large build but has not
+timed the linked design, because the timing run does not fit in this
+machine's 23.5 GB. Its fourth attempt synthesized every unit with the
+settings above, the top shell and the engine's abstract view. tbr_llr was
+synthesized again in the same folder after its selection was registered,
+and the target was then run again to link and time. OpenROAD read the
+linked netlist of about 4.6 million cells (tbr_qr 3.0 million, tbr_irc 1.1
+million), linked it in 173 seconds, and was stopped at 23.1 GB resident,
+before any path was timed. The earlier attempts stopped on tbr_llr, on
+tbr_irc and on tbr_qr as described here.
+
+The way forward is to time tbr_qr, and if needed tbr_irc, through abstract
+views made from their own netlists, as the engine already is. The paths
+between units are then timed with the real logic of every other unit and
+the timing models of those blocks.
+
+Two faults in the linking step had never been reached before this attempt
+and are fixed. OpenSTA refused the parameter overrides of the top shell, as
+described above. The timing script also matched the escaped names of the
+engine instances (``g_engine\[0\].u_srch``) against plain ones, so every
+engine link would have reported no registers.
+
+The two earlier ``make synth-unit UNIT=tbr_irc`` runs did not fail on the
+RTL:
 
 - The first run stopped after 91 seconds, when Yosys crashed (signal 11) in
   the first OPT_CLEAN of the fine synthesis pass. The kernel log shows the
@@ -224,9 +273,8 @@ unknown.
 Not run
 -------
 
-- ``make synth`` on the whole large build, which waits on tbr_qr as
-  described above.
-- ``make synth-unit UNIT=tbr_qr`` to the end.
+- The timing step of ``make synth``, which ran out of memory as described
+  above.
 - ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
   than tbr_cmd.
 - The synthesized netlist in a top-level test. Only the reset check of one

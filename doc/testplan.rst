@@ -685,5 +685,5 @@ The long runs above took 2 to 12 minutes each on a shared machine. The large
 ``perf_full``, ``snr_sweep`` and ``robust_full`` took 11 to 12 minutes under
 heavy load and 5 to 6 minutes under light load.
 They were run one by one as listed and not yet through ``make test-long`` as
-a whole. ``make test-top`` passed all 47 short tests in 15 minutes on two
-shared cores, including a rebuild of the small testbench.
+a whole. The 57 short tests all passed in the test stage of the second
+2-core CI run that the verification note describes.

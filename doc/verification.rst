@@ -472,7 +472,7 @@ once plain and once with coverage, costs more, so ``make test`` runs the
 instrumented build. ``COVERAGE=0`` gives a plain build for quicker
 iteration.
 
-We ran ``make coverage`` in the 2-core CI run described below, after the
+We ran ``make coverage`` in the second 2-core CI run described below, after the
 short top-level tests of both builds, which all passed, and with the QR,
 engine and LLR benches. The long tests were not run with coverage.
 
@@ -484,10 +484,10 @@ engine and LLR benches. The long tests were not run with coverage.
      - Hit
      - Coverage
    * - RTL lines, after exclusions
-     - 3,089 of 3,102
+     - 3,086 of 3,099
      - 99.6%
    * - RTL branches, after exclusions
-     - 854 of 864
+     - 856 of 866
      - 98.8%
    * - Cover points of the test plan
      - 69 of 69
@@ -533,46 +533,54 @@ seconds. The merge logic itself is unchanged, because the function's value
 was already a constant.
 
 Measured with ``.ci/run`` on a clean clone, pinned to two cores of this
-machine (``taskset -c 0,1``, so ``JOBS=2``) while the other six cores ran a
-synthesis job:
+machine (``taskset -c 0,1``, so ``JOBS=2``) while the other cores ran
+synthesis and timing jobs. The first run was before the mutant stage was made
+cheaper (see Mutants), the second after it, with the registered result
+selection of tbr_llr and the result selection tests:
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 30 30
 
    * - Stage
-     - Wall time
-     - CPU time
+     - First run, wall / CPU (min)
+     - Second run, wall / CPU (min)
    * - ``make lint``
-     - 2.4 min
-     - 0.6 min
+     - 2.4 / 0.6
+     - 2.8 / 0.7
    * - ``make elab``
-     - 12.6 min
-     - 4.0 min
+     - 12.6 / 4.0
+     - 14.7 / 4.3
    * - ``make formal`` (28 proofs)
-     - 50.5 min
-     - 29.8 min
+     - 50.5 / 29.8
+     - 58.2 / 33.7
    * - ``make tb-small`` (ahead of the test stage)
-     - 7.1 min
-     - 4.9 min
+     - 7.1 / 4.9
+     - 10.2 / 4.8
    * - ``make tb-large`` (ahead of the test stage)
-     - 15.8 min
-     - 9.1 min
+     - 15.8 / 9.1
+     - 17.9 / 9.8
    * - ``make test`` (unit benches and top-level tests)
-     - 36.3 min
-     - 24.9 min
+     - 36.3 / 24.9
+     - 40.6 / 26.0
    * - ``make coverage``
-     - 10.9 min
-     - 8.9 min
+     - 10.9 / 8.9
+     - 5.1 / 8.6
    * - ``make mutants`` (30 rows)
-     - 67.9 min
-     - 59.1 min
+     - 67.9 / 59.1
+     - 55.7 / 35.7
+   * - ``make ci`` in all
+     - 75.2 / 141.3
+     - 63.8 / 123.5
 
-``make ci`` reported 4,513 s (75 minutes) with ``JOBS=2`` on 2 cores and
-8,478 CPU seconds in all, and ended with 60 passed, 0 failed. The stages
-overlap, so their wall times add up to more than the whole. In that run the
-mutant stage was the longest, and it started as soon as the small testbench
-was built.
+The first run ended with 60 passed, 0 failed, and the second with 65 passed,
+0 failed. The stages overlap, so their wall times add up to more than the
+whole. The mutant stage starts as soon as the small testbench's library is
+built and shares the two cores with the proofs and tests, so its wall time
+inside ``make ci`` stays long even where its CPU time fell by 40%. The large
+tbr_llr proof takes about 6 minutes since the selection was registered,
+against 1 before. During the second run the linked timing of ``make synth``
+took the machine's whole memory for some minutes.
 
 The mutant stage was then made cheaper (unmodified copy without coverage,
 longest rows first, shared cells merged before each proof, see Mutants).
@@ -601,8 +609,7 @@ killed, 5 proved equivalent, 2 waived). The unmodified copy takes 180 s of
 the 18.8 minutes, a top-level row 30 to 40 s of building, and a unit bench
 row 15 to 45 s. M09 and M12 (tbr_ing and tbr_ing_out) build for about
 3 minutes each, because their mutants change the top-level class header,
-which every C++ file includes. ``make ci`` has not been measured again
-after this change.
+which every C++ file includes. The second ``make ci`` run above includes this change.
 
 Accuracy
 ========

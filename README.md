@@ -90,26 +90,28 @@ the mutant builds and repeated runs cheap.
 | `make coverage` | Line, branch and cover-point coverage of the top-level tests and the QR, engine and LLR benches |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its test |
 | `make synth-engine` | One engine synthesized and timed before placement |
+| `make synth` | The whole large build synthesized unit by unit, linked and timed at both corners |
 | `make synth-unit UNIT=...`, `make pnr UNIT=...`, `make gate-check UNIT=...` | Stock OpenROAD flow per unit, see `doc/implementation.rst` |
 
 ## Measured results
 
 Figures measured in this repository, each with the make target that ran it.
 Targets are the specification's. The line-rate rows of `make test-long` ran
-one test at a time, before the whitening rework and the engine retiming were
-merged. Both leave the LLRs bit for bit as they were, but the latencies of
-those rows were not measured again after the merge.
+one test at a time, before the whitening rework, the engine retiming and the
+registered result selection of tbr_llr were merged. All three leave the LLRs
+bit for bit as they were, and the selection can add a cycle to an RE's
+latency, but the latencies of those rows were not measured again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Input rate, large build, both carriers, group 4, pure noise | 0.5 RE/cycle, no backpressure | 0.501 RE/cycle, TREADY never low | `make test` (`perf`, large) |
-| Latency from last input beat to LLRs, large build | 1,024 cycles | worst 564, mean 543 | `make test` (`perf`, large) |
-| Same, one full symbol of 3,276 REs per carrier, irc=1 | 1,024 cycles, no backpressure | worst 580, mean 564, TREADY never low | `make test` (`perf_full +SYMBOLS=1 +IRC=1`, large) |
+| Latency from last input beat to LLRs, large build | 1,024 cycles | worst 568, mean 544 | `make test` (`perf`, large) |
+| Same, one full symbol of 3,276 REs per carrier, irc=1 | 1,024 cycles, no backpressure | worst 580, mean 565, TREADY never low | `make test` (`perf_full +SYMBOLS=1 +IRC=1`, large) |
 | Same, 4 full symbols per carrier, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 594 and 603, mean 577 and 586, TREADY never low | `make test-long` (`perf_full`, large) |
 | Same, SNR stepping from -5 to 40 dB over ten full symbols | 1,024 cycles, no backpressure | worst 609, mean 575 | `make test-long` (`snr_sweep`, large) |
 | Same after an easy stretch followed by noise, both carriers | 1,024 cycles | worst 668 | `make test-long` (`easy_noise_full`) |
 | Engine slots lost while REs waited, and result-buffer waits, 4 full symbols | | 1,504 slots and 141 waits in 26,208 REs | `make test-long` (`perf_full`, large) |
-| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 339 cycles (one full symbol at irc=1: 0.250 RE/cycle, worst 349) | `make test` (`perf`, small) |
+| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 340 cycles (one full symbol at irc=1: 0.250 RE/cycle, worst 350) | `make test` (`perf`, small) |
 | Same, 4 full symbols, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 365 and 374 cycles, TREADY never low | `make test-long` (`perf_full`, small) |
 | Robustness mix on full symbols, other carrier against a clean run of its own input | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`) |
 | Head-of-line drain after a long sink stall | | 1.00 RE/cycle | `make test` (`hol_drain`) |
@@ -122,25 +124,26 @@ those rows were not measured again after the merge.
 | Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
 | Proofs | | 28 pass: 21 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 99.6% lines (3,089 of 3,102), 98.8% branches (854 of 864), 69 of 69 points | `make coverage` |
+| Line and branch coverage, cover points | 90%, every point | 99.6% lines (3,086 of 3,099), 98.8% branches (856 of 866), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
-| `make ci` on this machine | 120 minutes on 2 cores | 75 minutes on 2 cores (`taskset -c 0,1`, JOBS=2, 8,478 CPU seconds; `.ci/run` on a clean clone, 60 passed, 0 failed) | `.ci/run` |
+| `make ci` on this machine | 120 minutes on 2 cores | 64 minutes on 2 cores (`taskset -c 0,1`, JOBS=2, 7,408 CPU seconds; `.ci/run` on a clean clone, 65 passed, 0 failed) | `.ci/run` |
 
-Per-unit synthesis of the large build (`make synth-units`) passes at the slow
-corner for tbr_cmd (+237 ps), tbr_ing (+982 ps), tbr_irc (+646 ps), tbr_rot
-(+1,092 ps), tbr_disp (+115 ps), tbr_srch (+229 ps) and tbr_egr (+302 ps),
-with the reorder and wait buffers on fakeregfile macros. tbr_llr fails
-(-523 ps) and tbr_qr has not finished, as the known issues say.
+Per-unit synthesis of the large build (`make synth-unit`) passes at the slow
+corner for tbr_cmd (+237 ps), tbr_ing (+982 ps), tbr_irc (+557 ps), tbr_rot
+(+1,092 ps), tbr_disp (+115 ps), tbr_srch (+229 ps), tbr_llr (+634 ps) and
+tbr_egr (+302 ps), with the reorder and wait buffers on fakeregfile macros.
+tbr_qr fails (-94 ps), as the known issues say.
 `doc/implementation.rst` has the details.
 
 ## Known issues
 
-- Whole-design synthesis (`make synth`) has not run to the end. Its third attempt has synthesized every unit but tbr_qr, the top shell and the engine's abstract view, and waits on tbr_qr.
-- `make synth-unit UNIT=tbr_qr` has not finished. After 2.5 hours Yosys was still mapping the 228 CORDIC stage modules with ABC one at a time, 107 of them done, because the slang front end gives every stage instance its own module.
-- tbr_llr misses timing at the unit level by 523 ps at the slow corner (`make synth-unit UNIT=tbr_llr`), on the combinational path from `i_result_valid` to `o_result_ready` through the 17-way result selection, which carries both 40% port budgets. The grant is to be registered.
+- Whole-design synthesis (`make synth`) synthesizes every part of the large build but has not timed the linked design. OpenROAD linked the 4.6 million cells and was stopped at 23.1 GB, the whole of this machine's memory, before any path was timed. tbr_qr (3.0 million cells) and perhaps tbr_irc are to be timed through abstract views, as the engine is.
+- tbr_qr misses timing at the unit level by 94 ps at the slow corner (`make synth-unit UNIT=tbr_qr`), from its output FIFO's count to `o_grp_ready`. One compare on that count advances the whole pipeline (159,477 flops) and gates `o_grp_ready`. The room flag is to be registered a cycle ahead and `o_grp_ready` is to leave a flop.
+- `make synth` takes over two hours here, against the aim of well under two: Yosys spends 2 hours 10 minutes on tbr_qr (1 hour 52 minutes of CPU), even with the ABC area script, because ABC maps each of its 228 CORDIC stage instances apart.
+- tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2). tbr_qr is 345,612 um2, more than all other units together, and its area has not been reviewed.
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.
-- `.ci/run` takes 75 minutes on 2 cores of this machine, inside the 120-minute limit but over the half-hour aim. The mutant stage took 68 minutes of that run, and the proofs 50. The mutant stage has since been cut to 19 minutes (32 CPU minutes, against 59 before) when `make mutants` runs alone on 2 cores, and `.ci/run` has not been timed again.
+- `.ci/run` takes 64 minutes on 2 cores of this machine, inside the 120-minute limit but over the half-hour aim. The proofs took 58 minutes of that run and the mutant stage 56, sharing the two cores. `make mutants` alone takes 19 minutes there (32 CPU minutes).
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_step bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (141 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.

@@ -63,12 +63,19 @@ run_top() {
     grep -q '^TEST PASSED' "$dir/$name.$bin.log"
 }
 
+# bench:PATH[:ARGS] names the binary build/PATH/Vtbr_<unit>_tb
+bench_binary() {
+  local path=${1#bench:}
+  path=${path%%:*}
+  echo "build/$path/Vtbr_${path%%/*}_tb"
+}
+
 run_bench() {
   local spec=${1#bench:} path args bin
   path=${spec%%:*}
   args=
   [ "$path" = "$spec" ] || args=${spec#*:}
-  bin=build/$path/Vtbr_${path%%/*}_tb
+  bin=$(bench_binary "$1")
   copy_make "$bin" >> "$log" 2>&1 || return 2
   # shellcheck disable=SC2086
   timeout 1800 "$dir/$bin" +verilator+rand+reset+2 $args > "$dir/bench.log" 2>&1 &&
@@ -164,7 +171,7 @@ targets=$(awk -F'\037' '{ print $7 }' "$out/rows" | while read -r test; do
   case $test in
     top:*) for name in ${test//,/ }; do echo "tb-$(top_build "${name#top:}")"; done ;;
     suite:top-small) echo tb-small ;;
-    bench:*) spec=${test#bench:} && spec=${spec%%:*} && echo "build/$spec/Vtbr_${spec%%/*}_tb" ;;
+    bench:*) bench_binary "$test" ;;
     *) ;;
   esac
 done | sort -u)

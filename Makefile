@@ -4,6 +4,8 @@ YOSYS ?= yosys
 BUILD ?= build
 SHELL := /bin/bash
 TEST_TIMEOUT ?= 900
+# The long suite runs several full symbols per test, up to ten
+LONG_TEST_TIMEOUT ?= 3600
 # The large top generates about 100 MB of C++, which gcc compiles in a few
 # minutes at -O0 and in far longer with optimization.
 TB_OPT ?= -O0
@@ -203,15 +205,15 @@ $(BUILD)/tb/%/Vtbr_tb:
 
 # One line per test in the list: test, build, kind (short or long) and
 # plusargs. A test is named test.build in logs and in the known-issues list.
-run_tests = dv/tb/run_tests.sh $(TEST_LIST) $(1) $(BUILD) $(KNOWN_ISSUES) $(JOBS) $(TEST_TIMEOUT)
+run_tests = dv/tb/run_tests.sh $(TEST_LIST) $(1) $(BUILD) $(KNOWN_ISSUES) $(JOBS) $(2)
 
 test-top:
 	@$(MAKE) --no-print-directory tb || echo "testbench build failed, its tests fail"
-	@$(call run_tests,short)
+	@$(call run_tests,short,$(TEST_TIMEOUT))
 
 test-long:
 	@for b in $(BUILDS); do $(MAKE) --no-print-directory tb-$$b || true; done
-	@$(call run_tests,long)
+	@$(call run_tests,long,$(LONG_TEST_TIMEOUT))
 
 # The unit benches run alongside the top-level tests, their output kept in
 # one log each. Every target runs, so the summary counts them all.

@@ -390,20 +390,25 @@ top-level scoreboard checks the third one end to end as well.
      - tbr_srch_expand ``a_child_not_below_parent``, tbr_list
        ``a_a_sorted``, ``a_b_sorted``, ``a_e_sorted``, ``a_leaf_sorted``,
        ``a_exact_grows``
-     - ``test-srch``, every top-level test
+     - ``test-srch``, every top-level test, ``make formal`` (``a_list_sorted``
+       and the keep proofs of both builds, ``a_expand_grows``)
    * - The pre-decided node equals the true minimum
      - tbr_srch ``a_predecision_is_min``
-     - ``test-srch``, every top-level test
+     - ``test-srch``, every top-level test, ``make formal``
+       (``a_srch_predecision``, bounded)
    * - Each RE enters and leaves exactly once, in order per carrier
      - tbr_ing_out ``a_re_position``, ``a_re_count``, tbr_disp
        ``a_slot_order``, ``a_sc_order``, ``a_one_re``, tbr_llr
        ``a_no_loss``, ``a_refund_once``, tbr_egr_lane ``a_slot_once``,
        ``a_re_order``. The top-level scoreboard matches every output beat
        in order against the model and fails on a missing or extra beat
-     - every top-level test, ``test-llr``
+     - every top-level test, ``test-llr``, ``make formal`` (``a_fifo_order``,
+       ``a_cmd_order``, ``a_flow_order`` and ``a_flow_once``, the last two
+       bounded)
    * - Every thread retires within its cap plus a fixed bound
      - tbr_srch ``a_within_bound`` (cap plus two expansions per layer)
-     - ``test-srch``, every top-level test
+     - ``test-srch``, every top-level test, ``make formal``
+       (``a_srch_bound``, bounded)
 
 The top-level testbench also binds a checker to the ports of tbr_llr
 (``tbr_llr_watch``), so every top-level test checks the result selection

@@ -69,32 +69,32 @@ the real unit that the properties can see:
 Results
 -------
 
-Times are wall-clock seconds of one ``make formal`` run with three jobs on a
-shared 8-core machine under heavy load from other work. That run took 1,859
-seconds, 1,800 of them in two proofs that reached their time-out: the small
-engine proof at 24 cycles, since cut to 20 cycles, and the large leaf merge,
-since taken out. The proofs now in ``make formal`` used 1,365 CPU seconds in
-all, about 11 minutes on two cores when the longest ones run first. Depths are
-in clock cycles. tbr_fifo is proved at DEPTH 4 and 3 with 4-bit data.
+A clocked assertion is sampled at the edge that ends its cycle, so a run of
+depth N checks the assertions in cycles 0 to N - 2, cycle 0 being the first
+reset cycle. A failure or a cover that sby reports at step k happened in
+cycle k - 1. Depths below are sby depths. tbr_fifo is proved at DEPTH 4 and
+3 with 4-bit data.
 
-The list unit was retimed after that run, so we ran the list, expansion and
-engine proofs again on the retimed engine, and their rows give the times of
-those runs (two subsets of ``make formal`` with ``FORMAL_PROOFS``, three and two
-jobs, on the same shared machine). The large leaf merge was not run again. We
-also ran the tbr_ing proof again, which now fails (below). The tbr_llr proofs
-were run again on their own after the port owner became registered, two jobs
-on the same shared machine. The other rows are from the full run.
+Times are the CPU seconds of each proof's own processes (sby, Yosys and the
+solver), taken by running ``make formal`` with ``SBY`` set to
+``/usr/bin/time`` around sby. The machine is a shared 8-core one, under
+such load from other work during our runs that wall-clock times were up to
+six times the CPU times, so we give CPU times only. The same proof can
+differ by a quarter from one run to the next under that load. The 29 proofs
+of ``make formal`` used 2,007 CPU seconds in all, and the run took 1,656
+seconds with two jobs. The stage proof of the large leaf merge alone used
+515 of them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 34 12 22 8 10
+   :widths: 14 36 12 24 6 8
 
    * - Unit
      - Property
      - Engine
      - Depth
      - Result
-     - Time (s)
+     - CPU (s)
    * - tbr_fifo, DEPTH 4
      - ``a_fifo_order``, ``a_fifo_count``, ``a_fifo_hold``: the tracked entry leaves intact and at its turn, the count equals pushes less pops, a stalled output holds
      - smtbmc yices
@@ -112,31 +112,31 @@ on the same shared machine. The other rows are from the full run.
      - smtbmc yices
      - proved unbounded (k-induction, 20)
      - pass
-     - 17
+     - 16
    * - tbr_cmd, large
      - as above, both carriers
      - smtbmc yices
      - proved unbounded (k-induction, 20)
      - pass
-     - 54
+     - 39
    * - tbr_ing, small
      - ``a_ing_ready``: TREADY returns within 24 cycles. ``a_ing_pop_valid``: a descriptor is popped only when one is queued
      - abc bmc3
-     - bounded, 40 cycles, num_re of 1
-     - fail at cycle 7
-     - 13
+     - bounded, depth 40, num_re of 1
+     - pass
+     - 64
    * - tbr_llr, small
      - ``a_llr_fair``: a held request is taken after at most NUM_ENGINES other transfers. ``a_llr_progress``: it waits at most NUM_ENGINES + 1 advancing cycles. ``a_llr_rate``: a transfer is due after an untaken request or a repeated offer of the last requester. ``a_llr_one_grant``, ``a_llr_grant_request``
      - abc pdr
      - proved unbounded
      - pass
-     - 6
+     - 2
    * - tbr_llr, large
      - as above
      - abc pdr
      - proved unbounded
      - pass
-     - 371
+     - 117
    * - tbr_disp_pool, small
      - ``a_pool_exclusive``: a slot is never handed out while held. ``a_pool_in_order``, ``a_pool_count``, ``a_pool_held``
      - smtbmc yices
@@ -148,7 +148,7 @@ on the same shared machine. The other rows are from the full run.
      - smtbmc yices
      - proved unbounded (k-induction, 4)
      - pass
-     - 2
+     - 1
    * - tbr_disp, small
      - ``a_disp_one_engine``, ``a_disp_engine_ready``, ``a_disp_one_route``, ``a_disp_route_taken``: an RE goes to exactly one ready engine or to the bypass
      - smtbmc yices
@@ -160,67 +160,73 @@ on the same shared machine. The other rows are from the full run.
      - smtbmc yices
      - proved unbounded (k-induction, 2)
      - pass
-     - 3
+     - 2
    * - tbr_egr, small
      - ``a_egr_valid_hold``, ``a_egr_beat_stable``, ``a_egr_reset_idle``: TVALID and the beat hold until accepted, no TVALID in reset
      - smtbmc yices
      - proved unbounded (k-induction, 4)
      - pass
-     - 3
+     - 2
    * - tbr_egr, large
      - as above
      - smtbmc yices
      - proved unbounded (k-induction, 4)
      - pass
-     - 7
+     - 4
    * - tbr_list, small
      - ``a_list_sorted``: A, B, E and the leaf list are sorted (present records first, by metric and tie key) after every merge
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 5)
      - pass
-     - 29
+     - 22
    * - tbr_list, small
      - ``a_list_a_kept``: the A merge (6 + 2 into 6) loses only records at or past the last kept entry of a full list, and duplicates none
      - smtbmc bitwuzla
-     - proved unbounded (k-induction, 5)
+     - proved unbounded (one pass from a sorted state, depth 6)
      - pass
-     - 75
+     - 37
    * - tbr_list, small
      - ``a_list_b_kept``: the same for B
      - smtbmc bitwuzla
-     - proved unbounded (k-induction, 5)
+     - proved unbounded (one pass from a sorted state, depth 6)
      - pass
-     - 61
+     - 21
    * - tbr_list, small
      - ``a_list_leaf_kept``: the same for the leaf merge (8 + 4 into 8)
      - smtbmc bitwuzla
-     - proved unbounded (k-induction, 5)
+     - proved unbounded (one pass from a sorted state, depth 6)
      - pass
-     - 72
+     - 44
    * - tbr_list, large
      - ``a_list_sorted``
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 5)
      - pass
-     - 138
+     - 160
    * - tbr_list, large
      - ``a_list_a_kept`` (10 + 2 into 10)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 5)
      - pass
-     - 412
+     - 404
    * - tbr_list, large
      - ``a_list_b_kept``
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 5)
      - pass
-     - 265
+     - 187
    * - tbr_list, large
-     - ``a_list_leaf_kept`` (16 + 4 into 16)
+     - ``a_list_insert_kept``, ``a_list_level2_kept``, ``a_list_level3_kept``: the leaf merge (16 + 4 into 16) by stage (below)
      - smtbmc bitwuzla
-     - k-induction, 5, undecided after 30 minutes, not in ``make formal``
-     - timeout
-     - 1800
+     - proved unbounded (k-induction, 2)
+     - pass
+     - 515
+   * - tbr_list, large
+     - ``a_list_leaf_kept`` as a whole, not in ``make formal``
+     - smtbmc bitwuzla
+     - one pass from a sorted state, depth 6, stopped undecided
+     - stopped
+     - 348
    * - tbr_srch_expand, small
      - ``a_expand_grows``: no child metric is below its parent's
      - smtbmc bitwuzla
@@ -235,56 +241,97 @@ on the same shared machine. The other rows are from the full run.
      - 2
    * - tbr_srch, small
      - ``a_srch_bound``: a thread expands at most cap + levels times. ``a_srch_predecision``: the pre-decided node is the least head of A, B and E. ``a_srch_fresh_start``: no stale job starts. ``a_srch_loaded_once``, ``a_srch_result_once``: a result belongs to a loaded job and leaves once
-     - smtbmc bitwuzla
-     - bounded, 20 cycles
+     - abc bmc3
+     - bounded, depth 20
      - pass
-     - 258
+     - 111
    * - tbr_srch, large
      - as above
      - smtbmc bitwuzla
-     - bounded, 16 cycles
+     - bounded, depth 16
      - pass
-     - 80
+     - 135
    * - tbr_srch, small
      - ``c_srch_predecided``, ``c_srch_tracked``: a pre-decision from list A, and the tracked job's result leaving, are reached
      - smtbmc bitwuzla
-     - cover, 40 cycles
+     - cover, depth 40, reached at steps 15 and 14
      - pass
-     - 55
+     - 42
    * - tbr_disp with tbr_egr, small
      - ``a_flow_order``, ``a_flow_once``: every RE leaves the reorder buffer once and in dispatch order. ``a_flow_slot``: no reorder slot is held twice
      - smtbmc bitwuzla
-     - bounded, 16 cycles
+     - bounded, depth 16
      - pass
-     - 51
+     - 37
    * - tbr_disp with tbr_egr, large
      - as above, per carrier, with aborts of either carrier
      - smtbmc bitwuzla
-     - bounded, 12 cycles
+     - bounded, depth 12
      - pass
-     - 27
+     - 17
    * - tbr_disp with tbr_egr, small
      - ``c_flow_second``, ``c_flow_engine``: a second RE, and the tracked RE from an engine, leave egress
      - smtbmc bitwuzla
-     - cover, 30 cycles
+     - cover, depth 30, reached at steps 11 and 10
      - pass
-     - 25
+     - 19
 
 Some assertions exist only to make induction close (``a_fifo_slot``,
 ``a_cmd_slot``, ``a_cmd_push_count``, ``a_pool_owned``). They are proved with
 the others.
 
+List merges
+-----------
+
 The list proofs run on the network as built, at both builds' list sizes and
-full record widths, except the leaf merge of the large build (below). Each merge is checked one loop later, at the stage 1
+full record widths. Each merge is checked one loop later, at the stage 1
 registers of the same thread: every record of the merge input or output is
 watched in turn, and it must appear in the new list no more often than it
 came in, and less often only when the list is full and the record sorts at or
-after the last kept entry. ``a_list_sorted`` is proved on its own, and the
-three keep proofs take it as an assumption. The keep proofs also show that a
-child's exact metric is not below its parent's, because the checker rebuilds
-each E record with its own saturating add and the kept record must match it
-bit for bit. ``a_expand_grows`` shows the same for the approximate metric on
-the real tbr_srch_expand.
+after the last kept entry. The keep proofs also show that a child's exact
+metric is not below its parent's, because the checker rebuilds each E record
+with its own saturating add and the kept record must match it bit for bit.
+``a_expand_grows`` shows the same for the approximate metric on the real
+tbr_srch_expand.
+
+``a_list_sorted`` is proved by k-induction from reset. The keep proofs of the
+small build start instead from any state whose stage 1 lists are sorted
+(``TBR_FV_ONE_PASS``), with the checker's history empty, and run to depth 6,
+so the merge that leaves stage 1 in cycle 0 is checked when its thread returns
+in cycle 4. A merge reads only its own thread's stage 1 registers and the
+inputs of the loop, and ``a_list_sorted`` holds in every reachable state, so
+one such pass covers every merge of every reachable state. These proofs are
+therefore unbounded, although sby runs them as BMC, and for A and B they take
+at most a fifth of the CPU time of k-induction. A planted fault in the leaf
+insertion fails ``a_list_leaf_kept`` at step 5, and one in a half-cleaner
+fails ``a_list_a_kept`` at step 5. The A and B keep proofs of the large build
+stay on k-induction from reset with ``a_list_sorted`` as an assumption,
+because one pass of A had not finished after 255 CPU seconds there.
+
+The leaf merge of the large build (16 + 4 into 16) does not close as a whole,
+neither by k-induction from reset nor as one pass from a sorted state. We
+prove it by stage instead (``list_stages_large``), with ``a_list_sorted`` as
+an assumption:
+
+- ``a_list_insert_kept``: the column insertion keeps every record it takes
+  in, except records at or past every record it keeps, and drops a record
+  only when it keeps a full list.
+- ``a_list_level2_kept``, ``a_list_level3_kept``: each half-cleaner level
+  only reorders its records.
+
+The registers between the stages copy every record or mark them all absent,
+and mark them absent on a finish or a drop exactly where the whole-merge
+checker stops watching. With the output sorted, its last entry is the
+greatest kept record, so the three stage properties give
+``a_list_leaf_kept``. This last step is our argument, and no tool checks it.
+On the small build, a planted fault in the insertion makes the induction
+step fail on ``a_list_insert_kept``, and one in a half-cleaner on
+``a_list_level3_kept``, which fails the proof.
+
+The whole leaf merge of the large build stays in ``tbr_list.sby`` as task
+``leaf_large``, outside ``make formal``. By k-induction it was undecided
+after 30 minutes, and as one pass from a sorted state we stopped it
+undecided after 348 CPU seconds (28 minutes on the loaded machine).
 
 The A and B merge inputs are the whole list and its two new entries, less the
 selected head. The merge itself drops its least record after the last level,
@@ -298,49 +345,54 @@ checks the engine for this: outside greedy completion every head it selects
 must be strictly least (``a_srch_head_least``). In the list harness the bench
 selects only such heads, so every pass is checked there.
 
+Bounded proofs
+--------------
+
+Five proofs are bounded, because their state does not yield to induction
+in our time budget. The cost of a run grows steeply with its depth near these
+bounds, so we kept the depths and moved the small engine proof to a faster
+engine instead:
+
+- The engine proofs run to depth 20 in the small build and 16 in the large
+  build. A job of cap 1 and one layer can retire with its result in cycle 13
+  (``srch_cover``), so the small build follows such a job to its end and
+  longer jobs through their first four loop passes. ``a_srch_bound`` is
+  reached only by jobs short enough to exhaust their cap within the depth,
+  while ``a_srch_predecision``, ``a_srch_fresh_start`` and the job accounting
+  are checked on every pass that fits. A planted fault in the selection of the
+  least other head fails ``a_srch_predecision`` at step 11 under abc bmc3. abc
+  bmc3 takes less than half the CPU time of smtbmc bitwuzla on the small
+  build, but a run aimed at depth 30 had only reached depth 21 after 327 CPU
+  seconds, and we stopped it. On the large build abc bmc3 was slower than
+  bitwuzla (67 against 52 CPU seconds at depth 16).
+- The dispatch and egress proof runs to depth 16 in the small build and 12
+  in the large build. The first RE leaves the reorder buffer in cycle 9
+  (``flow_cover``). Only the large build has two carriers, so the isolation
+  of one carrier from the other's abort is shown over that window only. The
+  small build at depth 20 had used 250 CPU seconds without finishing, against
+  28 for depth 16, and we stopped it.
+- The tbr_ing progress proof runs to depth 40 with descriptors of one RE. A
+  stall that starts by cycle 14 is followed past the 24 cycles that
+  ``a_ing_ready`` allows. Two attempts at an unbounded proof failed: abc pdr
+  had not converged after 20 minutes (frame 27), and k-induction at depth 30
+  fails on an unreachable state of the descriptor queue model
+  (``a_ing_pop_valid``). Closing it needs invariants that relate the parser
+  state, the close-out index and the queue model.
+
 What the proofs leave out
 -------------------------
 
 The proofs are partial, and we rely on simulation for the rest:
 
-- The leaf merge of the large build (16 + 4 into 16) is not proved. Its
-  induction step was still undecided after 30 minutes with bitwuzla, so it
-  stays out of ``make formal``. A second attempt with abc pdr was stopped
-  at frame 5, without a result, after 17 minutes. The same network is
-  proved at the small build's size.
-- The engine proofs are bounded: 20 cycles in the small build (four loop
-  passes of the first job) and 16 in the large build. At 24 cycles the small
-  build ran past its 30-minute time-out on the shared machine. A planted
-  fault in the pre-decision tie rule fails ``a_srch_predecision`` at cycle
-  11, and ``srch_cover`` reaches a pre-decision from list A at cycle 15. We
-  did not try induction on tbr_srch, because its stage registers would need
-  invariants that tie each of them to its thread's lists. Jobs with a cap
-  above 6 are not covered.
+- The engine, dispatch and egress, and tbr_ing progress proofs are bounded
+  (above). We did not try induction on tbr_srch, because its stage registers
+  would need invariants that tie each of them to its thread's lists. Jobs
+  with a cap above 6 are not covered.
 - ``a_srch_progress``, that a loaded job's result leaves within its bound
   while the consumer is ready, is checked in simulation only. The bound of a
   queued job is past the proof depth.
-- The dispatch and egress proof is bounded at 16 cycles in the small build,
-  where the first RE leaves the reorder buffer in cycle 10 (``flow_cover``),
-  and at 12 cycles in the large build. Only the large build has two carriers,
-  so the isolation of one carrier from the other's abort is shown over that
-  short window only, and we ran no cover in the large build. Deeper runs did
-  not finish in our time budget (the small build took 16 minutes to reach 18
-  cycles on the shared machine).
-- The tbr_ing proof fails. ``a_ing_pop_valid`` is violated at cycle 7 after
-  reset, with one descriptor queued: a header claims it, and a second header
-  for the same symbol arrives in the next cycle, while the registered pop has
-  not yet reached the queue. The second header still sees the claimed entry,
-  closes out the first symbol and pops again from an empty queue. The same
-  fault stops ``make test-formal-sva`` on the RTL assertion ``a_pop_valid``
-  of tbr_ing in all three seeds, near cycle 930 with seed 2. With that
-  assertion and ``a_ing_pop_valid`` taken out of a scratch copy, the bench
-  passes all three seeds.
-- The tbr_ing progress proof is still bounded to 40 cycles after reset and
-  covers descriptors of one RE only. Two attempts at an unbounded proof
-  failed: abc pdr had not converged after 20 minutes (frame 27), and
-  k-induction at depth 30 fails on an unreachable state of the descriptor
-  queue model (``a_ing_pop_valid``). Closing it needs invariants that relate
-  the parser state, the close-out index and the queue model.
+- The last step from the stage proofs of the large leaf merge to
+  ``a_list_leaf_kept`` is argued, not proved.
 - The tbr_llr and tbr_disp proofs cover arbitration and routing, not the data
   that is routed.
 - No proof covers tbr_irc, tbr_qr or tbr_rot, or the arithmetic of the

@@ -45,6 +45,7 @@ module tbr_fv_list
   );
 
 `ifdef FORMAL
+`ifndef TBR_FV_ONE_PASS
   logic init_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -53,6 +54,7 @@ module tbr_fv_list
 
   m_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
+`endif
 `endif
 
 endmodule

@@ -21,7 +21,12 @@ module tbr_fv_list_check
     input cand_t [  LIST_E-1:0]             s1_e_r,
     input logic  [METRIC_W-1:0]             s1_e_exact_r,
     input logic                             s1_e_leaves_r,
-    input node_t [LEAF_MAX-1:0]             s1_leaf_r
+    input node_t [LEAF_MAX-1:0]             s1_leaf_r,
+    input node_t [LEAF_MAX-1:0]             leaf_ins,
+    input node_t [LEAF_MAX-1:0]             s2_leaf_r,
+    input node_t [LEAF_MAX-1:0]             leaf_lvl2,
+    input node_t [LEAF_MAX-1:0]             s3_leaf_r,
+    input node_t [LEAF_MAX-1:0]             leaf_done
 );
 
   localparam logic [1:0] SEL_A = 2'd1;
@@ -136,6 +141,54 @@ module tbr_fv_list_check
     ) >= node_key(
         out_list[LEAF_MAX-1]
     )));
+  endfunction
+
+  // The column insertion keeps every record it takes in, except ones at or past every record
+  // it keeps, and then only when it keeps a full list.
+  function automatic logic insert_kept(node_t [LEAF_IN-1:0] in_list,
+                                       node_t [LEAF_MAX-1:0] out_list, logic [POS_W-1:0] pos);
+    node_t [LEAF_IN-1:0] out_pad;
+    node_t               watch;
+    logic                full;
+    logic                beyond;
+    int                  at;
+    out_pad = '0;
+    for (int k = 0; k < LEAF_IN; k++) begin
+      out_pad[k].absent = 1'b1;
+    end
+    out_pad[LEAF_MAX-1:0] = out_list;
+    at = int'(pos) % (LEAF_IN + LEAF_MAX);
+    watch = (at < LEAF_IN) ? in_list[at] : out_pad[at-LEAF_IN];
+    full = 1'b1;
+    beyond = 1'b1;
+    for (int k = 0; k < LEAF_MAX; k++) begin
+      full = full && !out_list[k].absent;
+      if (node_key(watch) < node_key(out_list[k])) begin
+        beyond = 1'b0;
+      end
+    end
+    return node_count(out_pad, watch) <= node_count(in_list, watch) &&
+        (node_count(out_pad, watch) == node_count(in_list, watch) || (full && beyond));
+  endfunction
+
+  // A half-cleaner level only reorders its records.
+  function automatic logic level_kept(node_t [LEAF_MAX-1:0] in_list,
+                                      node_t [LEAF_MAX-1:0] out_list, logic [POS_W-1:0] pos);
+    node_t [LEAF_IN-1:0] in_pad;
+    node_t [LEAF_IN-1:0] out_pad;
+    node_t               watch;
+    int                  at;
+    in_pad  = '0;
+    out_pad = '0;
+    for (int k = 0; k < LEAF_IN; k++) begin
+      in_pad[k].absent  = 1'b1;
+      out_pad[k].absent = 1'b1;
+    end
+    in_pad[LEAF_MAX-1:0]  = in_list;
+    out_pad[LEAF_MAX-1:0] = out_list;
+    at = int'(pos) % (2 * LEAF_MAX);
+    watch = (at < LEAF_MAX) ? in_list[at] : out_list[at-LEAF_MAX];
+    return node_count(in_pad, watch) == node_count(out_pad, watch);
   endfunction
 
   // The merge drops its least record, which is the selected head only when that head is
@@ -269,6 +322,9 @@ module tbr_fv_list_check
   logic a_ok;
   logic b_ok;
   logic leaf_ok;
+  logic insert_ok;
+  logic level2_ok;
+  logic level3_ok;
   logic sorted_ok;
 
   assign a_ok = !clean_r[LOOP-1] || !a_least_r[LOOP-1] ||
@@ -276,6 +332,9 @@ module tbr_fv_list_check
   assign b_ok = !clean_r[LOOP-1] || !b_least_r[LOOP-1] ||
       cand_kept(b_src_r[LOOP-1], s1_b_r, pos_r);
   assign leaf_ok = !leaf_clean_r[LOOP-1] || node_kept(leaf_src_r[LOOP-1], s1_leaf_r, pos_r);
+  assign insert_ok = insert_kept(leaf_src, leaf_ins, pos_r);
+  assign level2_ok = level_kept(s2_leaf_r, leaf_lvl2, pos_r);
+  assign level3_ok = level_kept(s3_leaf_r, leaf_done, pos_r);
   assign sorted_ok = list_ordered(
       s1_a_r
   ) && list_ordered(
@@ -291,6 +350,21 @@ module tbr_fv_list_check
   m_children_sorted :
   assume property (@(posedge i_clk) !i_s4_write || children_ordered(i_s4_child));
 
+`ifdef TBR_FV_ONE_PASS
+  // The one-pass proofs start from any state whose stage 1 lists are sorted, which
+  // a_list_sorted proves of every reachable state. The history registers start empty, so
+  // the first merge checked is the one that leaves stage 1 in the first cycle.
+  logic first_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+  end
+
+  m_start_sorted :
+  assume property (@(posedge i_clk) !first_r || (sorted_ok && clean_r == '0 &&
+                                                 leaf_clean_r == '0));
+`endif
+
   a_list_sorted :
   assert property (@(posedge i_clk) !i_rst_n || sorted_ok);
   a_list_a_kept :
@@ -299,6 +373,12 @@ module tbr_fv_list_check
   assert property (@(posedge i_clk) !i_rst_n || b_ok);
   a_list_leaf_kept :
   assert property (@(posedge i_clk) !i_rst_n || leaf_ok);
+  a_list_insert_kept :
+  assert property (@(posedge i_clk) !i_rst_n || insert_ok);
+  a_list_level2_kept :
+  assert property (@(posedge i_clk) !i_rst_n || level2_ok);
+  a_list_level3_kept :
+  assert property (@(posedge i_clk) !i_rst_n || level3_ok);
 `else
   m_children_sorted :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_s4_write |-> children_ordered(
@@ -313,6 +393,12 @@ module tbr_fv_list_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clean_r[LOOP-1] |-> b_ok);
   a_list_leaf_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_clean_r[LOOP-1] |-> leaf_ok);
+  a_list_insert_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert_ok);
+  a_list_level2_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level2_ok);
+  a_list_level3_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level3_ok);
 `endif
 
 endmodule

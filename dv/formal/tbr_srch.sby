@@ -1,7 +1,7 @@
 [tasks]
-small build_small bmc
-large build_large bmc
-cover_small build_small cover
+small build_small bmc bit_level
+large build_large bmc word_level
+cover_small build_small cover word_level
 
 [options]
 bmc: mode bmc
@@ -11,7 +11,8 @@ large: depth 16
 cover: depth 40
 
 [engines]
-smtbmc bitwuzla
+bit_level: abc bmc3
+word_level: smtbmc bitwuzla
 
 [script]
 build_small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_srch tbr_pkg.sv tbr_srch_pkg.sv tbr_list_level.sv tbr_list.sv tbr_fv_srch_expand.sv tbr_srch.sv tbr_fv_srch.sv

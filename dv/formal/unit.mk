@@ -3,38 +3,40 @@ BUILD ?= build
 SBY ?= sby
 
 # One line per proof: a name, its .sby file and the task, if any. The longest
-# proofs come first, so the parallel runs finish close together. The leaf merge
-# of the large build (task leaf_large of tbr_list.sby) is left out, because its
-# induction step did not finish within 30 minutes.
+# proofs come first, so the parallel runs finish close together. The whole-merge
+# proof of the large build's leaf merge (task leaf_large of tbr_list.sby) is
+# left out, because it does not finish, and the stage proofs of stages_large
+# stand in for it.
 FORMAL_PROOFS := \
-	srch_small:tbr_srch:small \
+	list_stages_large:tbr_list:stages_large \
 	list_a_large:tbr_list:a_large \
 	list_b_large:tbr_list:b_large \
+	llr_large:tbr_llr:large \
+	srch_small:tbr_srch:small \
+	ing:tbr_ing: \
 	list_sorted_large:tbr_list:sorted_large \
-	flow_small:tbr_flow:small \
-	flow_large:tbr_flow:large \
-	srch_cover:tbr_srch:cover_small \
+	cmd_large:tbr_cmd:large \
 	srch_large:tbr_srch:large \
-	list_leaf_small:tbr_list:leaf_small \
+	srch_cover:tbr_srch:cover_small \
+	list_sorted_small:tbr_list:sorted_small \
 	list_a_small:tbr_list:a_small \
 	list_b_small:tbr_list:b_small \
-	list_sorted_small:tbr_list:sorted_small \
+	flow_small:tbr_flow:small \
 	flow_cover:tbr_flow:cover_small \
-	fifo_depth4:tbr_fifo:depth4 \
-	fifo_depth3:tbr_fifo:depth3 \
 	cmd_small:tbr_cmd:small \
-	cmd_large:tbr_cmd:large \
-	ing:tbr_ing: \
+	flow_large:tbr_flow:large \
+	list_leaf_small:tbr_list:leaf_small \
+	egr_large:tbr_egr:large \
 	llr_small:tbr_llr:small \
-	llr_large:tbr_llr:large \
-	disp_pool_small:tbr_disp_pool:small \
-	disp_pool_large:tbr_disp_pool:large \
-	disp_small:tbr_disp:small \
 	disp_large:tbr_disp:large \
 	egr_small:tbr_egr:small \
-	egr_large:tbr_egr:large \
+	expand_large:tbr_expand:large \
+	disp_small:tbr_disp:small \
 	expand_small:tbr_expand:small \
-	expand_large:tbr_expand:large
+	disp_pool_small:tbr_disp_pool:small \
+	disp_pool_large:tbr_disp_pool:large \
+	fifo_depth3:tbr_fifo:depth3 \
+	fifo_depth4:tbr_fifo:depth4
 
 FORMAL_SV := $(wildcard dv/formal/*.sv)
 FORMAL_RTL := rtl/tbr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv rtl/tbr_cmd.sv \

@@ -44,11 +44,24 @@ Rates and latency
 
 tbr_qr accepts a group at most once every 8 cycles and, when it is fed that
 fast and its output is taken, it accepts one every 8 cycles with no cycle lost
-between groups, symbols or jobs. The datapath is one fixed-latency pipeline.
-The only stall is a full output FIFO (two records), which freezes the whole
-pipeline until tbr_rot takes a record. The latency from the cycle a group is
-taken to the cycle its record is first offered is 310 cycles in the large
-build and 162 cycles in the small build.
+between groups, symbols or jobs. Its datapath never stalls. A group that has
+been taken runs through the pipeline at a fixed latency into a 64-entry
+output buffer, and admission is by credit, so the buffer always has room:
+
+* ``o_grp_ready`` leaves a flop. It is high in a cycle when no group was taken
+  in the previous 7 cycles and fewer than 64 groups have been taken and not
+  yet passed to tbr_rot, counted at the start of that cycle.
+* Records are offered in the order their groups were taken.
+
+We chose credit admission over a stall. A stall must reach every pipeline
+register of the unit in the cycle it is decided, and that enable net set the
+worst path of the earlier design. Without it no datapath register has an
+enable. The cost is the output buffer, which sits in ``tbr_ram_1r1w``. Its 64
+entries hold the groups in flight (the latency over 8, about 38) and still
+let tbr_rot hold back about 25 records before admission stops.
+
+The latency from the cycle a group is taken to the cycle its record is first
+offered, with an empty output buffer, is at most 320 cycles in both builds.
 
 tbr_rot rotates one RE every 2 cycles in the large build (0.5 RE a cycle) and
 one every cycle in the small build, using 8 complex multiply-accumulates a
@@ -68,8 +81,8 @@ Quantity                          Format               Meaning of one LSB
 ================================  ===================  =========================
 H, received sample                s16                  Input LSB
 sigma squared                     u32                  Squared input LSB
-Internal data column entry        s28                  2^-(12+b[l]) lattice unit
-Internal G column entry           s28                  see G format
+Column entry between steps        s25                  2^-(12+b[l]) lattice unit
+Column entry inside a step        s25 to s28           as above, see Ranges
 Column key                        u54                  2^-26 lattice unit squared
 Side value, R and G before gain   s16                  see below
 ``r_diag``, ``r_off``, y-hat      s16, Q9.6            2^-6 lattice unit
@@ -156,13 +169,19 @@ rotates every column with the rotations that reduce the pivot column to its
 row 0, and then retires row 0. Every column keeps a side value ``sv[c][k]``
 taken from its row 0 at the end of step k.
 
+The initial matrix has NR = MR + ML live rows (8 in the large build, 6 in the
+small), and the rows from NR up are zero in every column. Each step retires
+one row, so step k works on n = NR - k live rows, rows 0 to n-1 (8, 7, 6 and
+5 in the large build, 6 and 5 in the small). Every row from n up is zero in
+every column throughout step k. Those rows are neither stored nor rotated.
+
 **Column keys.** At the start of step k every data column c not yet taken as
 a pivot gets a key. If c >= L the key is 2^54 - 1. Otherwise, with
 ``q(x) = clamp(x >>> 9, -32767, 32767)``, the key is
-``(sum over all 8 rows of q(re)^2 + q(im)^2) << 2 (10 - b[c])``. The sum is
-exact and stays below 2^34, and the shift brings every column to the common
-scale of 2^-26 lattice unit squared, so the key is a u54. The entries of a
-column never exceed 2^23.5 in its own scale, so q does not clip.
+``(sum over the live rows of q(re)^2 + q(im)^2) << 2 (10 - b[c])``. The sum
+is exact and stays below 2^34, and the shift brings every column to the
+common scale of 2^-26 lattice unit squared, so the key is a u54. The last
+step has a single column left and needs no key.
 
 **Pivot.** The pivot p is the data column not yet taken with the smallest
 key, the lowest column index on equal keys. ``perm[k] = p``. Unused layers
@@ -170,16 +189,34 @@ therefore always come last and in order, so ``perm[k] = k`` for k >= L.
 
 **Rotation.** Every column, the pivot included, is transformed by the same
 sequence of operations, each of which reads the pivot column's values at that
-point to set its directions. Each of the 8 rows is first rotated by its own
-phase (phase level), and then three real levels combine rows in pairs
-(row r with r+1 for even r, then r with r+2 for r in {0, 1, 4, 5}, then r with
-r+4 for r in {0, 1, 2, 3}). Each level has 14 micro-rotations, i = 0 to 13.
+point to set its directions. Each live row is first rotated by its own phase
+(phase level). Three real levels then combine rows in pairs until only row 0
+of the pivot is left. A pair is used only when both its rows are live, and a
+live row that is in no used pair of a level sits that level out:
 
-* Phase level, pre-rotation of row r. With (x, y) the pivot's entry in
+===  ===============================  ==========  ==========  ===============
+n    Level 1 pairs                    Level 2     Level 3     Rows sitting out
+===  ===============================  ==========  ==========  ===============
+8    (0,1) (2,3) (4,5) (6,7)          (0,2)       (0,4)       level 2: 1 3 5 7,
+                                      (4,6)                   level 3: 1 2 3 5 6 7
+7    (0,1) (2,3) (4,5)                (0,2)       (0,4)       level 1: 6,
+                                      (4,6)                   level 2: 1 3 5,
+                                                              level 3: 1 2 3 5 6
+6    (0,1) (2,3) (4,5)                (0,2)       (0,4)       level 2: 1 3 4 5,
+                                                              level 3: 1 2 3 5
+5    (0,1) (2,3)                      (0,2)       (0,4)       level 1: 4,
+                                                              level 2: 1 3 4,
+                                                              level 3: 1 2 3
+===  ===============================  ==========  ==========  ===============
+
+This is seven pair rotations at n = 8 (four, two and one) and n - 1 in
+general. Each level has 14 micro-rotations, i = 0 to 13.
+
+* Phase level, pre-rotation of row r < n. With (x, y) the pivot's entry in
   row r: if x >= 0 nothing changes. If x < 0 and y >= 0, every column's entry
   (re, im) becomes (im, -re). If x < 0 and y < 0, it becomes (-im, re).
-* Phase level, micro-rotation i of row r. ``d = +1`` if the pivot's imaginary
-  part in row r is >= 0, else -1. Every column's entry becomes
+* Phase level, micro-rotation i of row r < n. ``d = +1`` if the pivot's
+  imaginary part in row r is >= 0, else -1. Every column's entry becomes
   ``re' = re + d * (im >>> i)`` and ``im' = im - d * (re >>> i)``, both
   computed from the values before the micro-rotation.
 * Real level, micro-rotation i of the row pair (ra, rb). ``d = +1`` if the
@@ -187,20 +224,65 @@ r+4 for r in {0, 1, 2, 3}). Each level has 14 micro-rotations, i = 0 to 13.
   separately for the real parts and for the imaginary parts,
   ``u' = u + d * (w >>> i)`` and ``w' = w - d * (u >>> i)``, where u is the
   entry of row ra and w that of row rb.
+* Real level, micro-rotation i of a row that sits the level out. For
+  i = 0 to 3, every column's entry becomes ``x' = x + (x >>> s[i])`` with
+  s = (1, 4, 5, 9), for the real and the imaginary part separately. For
+  i = 4 to 13 the row is unchanged.
 
-**Renormalization.** Every entry of every column becomes ``rnd(x, 3)``. The
-four levels have a CORDIC gain of A^4 with A = 1.646760254 (14 iterations), so
-each step scales the matrix by A^4 / 8 = 0.9192455.
+Every update of one micro-rotation reads the values from before it, so the
+order in which rows and pairs are computed does not matter.
+
+The four factors of a row that sits a level out give
+(1 + 2^-1)(1 + 2^-4)(1 + 2^-5)(1 + 2^-9) = 1.6467648, which is the level's
+CORDIC gain A = 1.6467603 (14 iterations) within 2.8e-6. Every live row
+therefore leaves every level with one scale, and a row that sits out
+level 1 meets its partner of level 2 at the partner's scale.
+
+**Renormalization.** Every entry of the live rows becomes ``rnd(x, 3)``. The
+four levels have a gain of A^4, so each step scales the matrix by
+A^4 / 8 = 0.9192455.
 
 **Side values and row retirement.** For every column,
 ``sv[c][k] = (sat16(rnd(re0, 6 + bc)), sat16(rnd(im0, 6 + bc)))`` where
 (re0, im0) is the column's row 0, bc is b[c] for a data column and 0 for a
-G column. Then rows 1 to 7 move up to rows 0 to 6 and row 7 becomes
+G column. Then rows 1 to n-1 move up to rows 0 to n-2, and row n-1 becomes
 zero.
 
 After step k the pivot column holds r_kk (times the accumulated gain) in the
 real part of its side value, and every data column j taken later holds r_kj.
-The rows of a column after the last step are not used.
+Only row 0 of the last step is used, so the other rows of the last step, and
+every row that no longer reaches row 0, need not be computed.
+
+Ranges
+~~~~~~
+
+Let N be the norm of a column in its own scale. At the input every real and
+imaginary part of a data column is at most 2^22 - 1 in magnitude in the rows
+of H, and ``MC << b[l]`` is at most 2,965,504, so N < 12,228,313 (2^23.544).
+A G column starts with N = T << 5 < 2^20. The rotations keep N up to their
+gain, the renormalization shrinks it by 0.919 and the retirement only
+removes entries, so N never grows from one step to the next. Inside a step
+every part of every entry is bounded by N times the gain accumulated so far,
+and both the CORDIC pair magnitude and the product of the four factors grow
+monotonically within a level, so the bound at the end of a level holds
+throughout it.
+
+========================================  ===================  ======
+Point in step k                           Bound on a part      Format
+========================================  ===================  ======
+Rows read from the reorder RAM            N < 2^23.544         s25
+After the pre-rotation                    N                    s25
+Phase level                               A N < 2^24.264       s26
+Level 1                                   A^2 N < 2^24.983     s26
+Level 2                                   A^3 N < 2^25.703     s27
+Level 3, input of the renormalization     A^4 N < 2^26.423     s28
+After the renormalization                 A^4 N / 8 + 1        s25
+                                          < 2^23.423
+========================================  ===================  ======
+
+The truncation of the shifts moves an entry by a few LSBs at most, far inside
+every margin, so no format ever wraps. A model with wider integers gives the
+same bits.
 
 Output scaling
 ~~~~~~~~~~~~~~
@@ -333,30 +415,41 @@ tbr_qr
 ~~~~~~
 
 * ``tbr_qr_scale`` takes the group, computes e, T, S16 and the column scales
-  in five stages and emits the 8 rows of one column per cycle, data columns
-  first. The group's sideband goes into a small FIFO that the output stage
-  reads.
-* ``tbr_qr_step`` is one step k, instantiated ML times. It writes the incoming
-  columns into a reorder RAM (4 groups of 8 columns in ``tbr_ram_1r1w``) and
-  computes each column's key on the way in. Once the keys of all candidate
-  columns are known it chooses the pivot, reads the pivot column out first and
-  then the others, and streams them through 58 pipeline stages: one
-  pre-rotation stage, 4 levels of 14 micro-rotation stages and the
-  renormalization. Each micro-rotation stage latches the pivot's directions as
-  the pivot passes, and the columns behind it use them. One micro-rotation is
-  a pair of shift-and-add operations, which fits a stage. A column's
-  metadata and side values ride beside its rows in a delay line, and a last
-  stage takes the side value and retires row 0.
-* ``tbr_qr_out`` collects the side values of the last step's columns, applies
-  the gain constants in one multiply stage and a rounding stage, and
-  assembles the record into a 2-entry output FIFO. The rank flags need five
-  more stages, beside which the rounded record waits: the squares of the R
-  entries, three adder levels for the column energies, and the log
-  estimates. The comparisons and the count of loose positions are made as
-  the record enters the FIFO.
+  in five stages and emits the live rows of one column per cycle, data
+  columns first. The group's sideband (job, group id and shift e) is written
+  into a 64-entry RAM at the group's sequence number, and the output stage
+  reads it back at the same number.
+* ``tbr_qr_step`` is one step k, instantiated ML times. It writes the
+  incoming columns, n live rows of s25 each, into a reorder RAM (4 groups of
+  8 columns in ``tbr_ram_1r1w``) and computes each column's key on the way
+  in. Once the keys of all candidate columns are known it chooses the pivot,
+  reads the pivot column out first and then the others in index order, and
+  streams them through 59 stages: the pre-rotation, 4 levels of 14
+  micro-rotation stages, the renormalization, and the side value with the
+  row retirement. The last step has no key pipeline and starts its reads as
+  soon as its pivot column is written.
+* Each micro-rotation stage is a ``tbr_qr_cordic`` with the rows, pairs and
+  width of its level. It latches the pivot's directions as the pivot passes,
+  and the columns behind it use them. A rotating row and a row that sits out
+  spend one add per part and stage. In the last step the rows that no longer
+  reach row 0 are dropped after their last use.
+* A column's tag (index, scale, pivot flags and the side values of the steps
+  before) is read by no stage of the array. It waits in a delay line on
+  ``tbr_ram_1r1w`` beside the array and rejoins the rows at the side value
+  stage.
+* ``tbr_qr_out`` collects the side values of the last step's columns,
+  applies the gain constants in one multiply stage and a rounding stage, and
+  computes the rank flags in five more stages: the squares of the R entries,
+  three adder levels for the column energies, and the log estimates. The
+  record is then written into the output buffer.
+* The output buffer is a 64-entry ``tbr_ram_1r1w`` addressed by the group's
+  sequence number, with a one-record output register. Only the entries of
+  the record that can be nonzero are stored (the upper triangle of R).
 
 A group is streamed as a run of consecutive columns, so one group takes 8
-column slots of every step, which is the rate limit.
+column slots of every step, which is the rate limit. No register of the
+datapath has an enable. Only the pivot directions of each stage, the
+admission state and the buffer pointers are held.
 
 tbr_rot
 ~~~~~~~

@@ -14,44 +14,112 @@ module tbr_qr
 );
 
   localparam int GROUP_CYCLES = 8;
-  localparam int SIDE_DEPTH = 48;  // groups in flight, latency / 8 plus margin
-  localparam int OUT_DEPTH = 2;
+  localparam int PAIRS_UP = MAX_LAYERS * (MAX_LAYERS - 1) / 2;  // entries above the diagonal
+  localparam int TAG_W = tag_width(MAX_LAYERS);
 
-  logic                                adv;
-  logic                                accept;
-  logic     [                     2:0] gap_r;
+  // Record as stored in the output buffer, without the entries that are always zero
+  typedef struct packed {
+    job_t                                   job;
+    logic [GROUP_ID_W-1:0]                  group_id;
+    logic signed [MAX_LAYERS-1:0][LAT_W-1:0] r_diag;
+    cplx_lat_t [PAIRS_UP-1:0]               r_up;
+    cplx_lat_t [MAX_LAYERS-1:0][MAX_RX-1:0] g;
+    logic [MAX_LAYERS-1:0][LAYER_IDX_W-1:0] perm;
+    logic [MAX_LAYERS-1:0]                  rank;
+  } stored_rec_t;
 
-  logic                                side_push;
-  qr_side_t                            side_in;
-  logic                                side_ready;
-  logic                                side_valid;
-  qr_side_t                            side_head;
-  logic                                side_pop;
+  function automatic stored_rec_t pack_record(input qr_rec_t rec);
+    stored_rec_t stored;
+    int          index;
+    stored.job      = rec.job;
+    stored.group_id = rec.group_id;
+    stored.r_diag   = rec.r_diag;
+    stored.g        = rec.g;
+    stored.perm     = rec.perm;
+    stored.rank     = rec.rank;
+    stored.r_up     = '0;
+    index           = 0;
+    for (int row = 0; row < MAX_LAYERS; row++) begin
+      for (int col = row + 1; col < MAX_LAYERS; col++) begin
+        stored.r_up[index] = rec.r_off[row][col];
+        index++;
+      end
+    end
+    return stored;
+  endfunction
 
-  logic     [            MAX_LAYERS:0] col_valid;
-  logic     [            MAX_LAYERS:0] col_first;
-  col_t     [            MAX_LAYERS:0] col;
+  function automatic qr_rec_t unpack_record(input stored_rec_t stored);
+    qr_rec_t rec;
+    int      index;
+    rec          = '0;
+    rec.job      = stored.job;
+    rec.group_id = stored.group_id;
+    rec.r_diag   = stored.r_diag;
+    rec.g        = stored.g;
+    rec.perm     = stored.perm;
+    rec.rank     = stored.rank;
+    index        = 0;
+    for (int row = 0; row < MAX_LAYERS; row++) begin
+      for (int col = row + 1; col < MAX_LAYERS; col++) begin
+        rec.r_off[row][col] = stored.r_up[index];
+        index++;
+      end
+    end
+    return rec;
+  endfunction
 
-  logic     [$clog2(SIDE_DEPTH+1)-1:0] side_count;
-  logic     [ $clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic                                rec_valid;
-  qr_rec_t                             rec;
-  logic                                out_ready;
+  // ADMISSION
+  logic                                    accept;
+  logic                                    pop;
+  logic                                    ready_r;
+  logic        [                      2:0] gap_r;
+  logic        [                      2:0] gap_nxt;
+  logic        [                SEQ_W:0] outstanding_r;
+  logic        [                SEQ_W:0] outstanding_nxt;
 
-  // PACING
-  // The whole pipeline moves only while the output FIFO has room, so a
-  // stalled tbr_rot freezes every group in flight instead of losing one.
-  assign adv         = out_ready;
-  assign o_grp_ready = i_rst_n && adv && (gap_r == '0);
+  // SIDEBAND
+  logic                                    side_write;
+  qr_side_t                                side_in;
+  logic        [                SEQ_W-1:0] side_wr_seq_r;
+  logic                                    side_read;
+  logic        [                SEQ_W-1:0] side_rd_seq_r;
+  qr_side_t                                side_out;
+
+  // COLUMNS BETWEEN STEPS
+  logic        [             MAX_LAYERS:0] col_valid;
+  logic        [             MAX_LAYERS:0] col_first;
+  cplx_entry_t [                QR_ROWS-1:0] first_rows;
+  col_meta_t                               first_meta;
+
+  // OUTPUT BUFFER
+  logic                                    rec_valid;
+  qr_rec_t                                 rec;
+  logic        [                  SEQ_W:0] buf_wr_ptr_r;
+  logic        [                  SEQ_W:0] buf_rd_ptr_r;
+  logic                                    buf_read;
+  logic                                    buf_pending_r;
+  stored_rec_t                             buf_word;
+  logic                                    head_valid_r;
+  qr_rec_t                                 head_r;
+
+  // ADMISSION
+  // Credits cover every group from its acceptance until tbr_rot takes it, so
+  // the pipeline never has to stop, and the ready leaves a flop.
+  assign o_grp_ready = i_rst_n && ready_r;
   assign accept      = i_grp_valid && o_grp_ready;
+  assign pop         = o_qr_valid && i_qr_ready;
+  assign gap_nxt     = accept ? 3'(GROUP_CYCLES - 1) : (gap_r != '0) ? gap_r - 1'b1 : '0;
+  assign outstanding_nxt = outstanding_r + (SEQ_W + 1)'(accept) - (SEQ_W + 1)'(pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gap_r <= '0;
-    end else if (accept) begin
-      gap_r <= 3'(GROUP_CYCLES - 1);
-    end else if (adv && gap_r != '0) begin
-      gap_r <= gap_r - 1'b1;
+      ready_r       <= 1'b1;
+      gap_r         <= '0;
+      outstanding_r <= '0;
+    end else begin
+      ready_r       <= (gap_nxt == '0) && (outstanding_nxt < (SEQ_W + 1)'(OUT_DEPTH));
+      gap_r         <= gap_nxt;
+      outstanding_r <= outstanding_nxt;
     end
   end
 
@@ -59,78 +127,147 @@ module tbr_qr
   tbr_qr_scale u_scale (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_adv       (adv),
       .i_start     (accept),
       .i_grp       (i_grp),
-      .o_side_valid(side_push),
+      .o_side_valid(side_write),
       .o_side      (side_in),
       .o_valid     (col_valid[0]),
       .o_first     (col_first[0]),
-      .o_col       (col[0])
+      .o_rows      (first_rows),
+      .o_meta      (first_meta)
   );
 
-  tbr_fifo #(
+  // SIDEBAND
+  // Groups leave in order and credits bound them to OUT_DEPTH, so a group's
+  // sequence number addresses its sideband until the output stage reads it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_wr_seq_r <= '0;
+      side_rd_seq_r <= '0;
+    end else begin
+      if (side_write) begin
+        side_wr_seq_r <= side_wr_seq_r + 1'b1;
+      end
+      if (side_read) begin
+        side_rd_seq_r <= side_rd_seq_r + 1'b1;
+      end
+    end
+  end
+
+  tbr_ram_1r1w #(
       .WIDTH($bits(qr_side_t)),
-      .DEPTH(SIDE_DEPTH)
-  ) u_side_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(side_push),
-      .o_ready(side_ready),
-      .i_data (side_in),
-      .o_valid(side_valid),
-      .i_ready(side_pop),
-      .o_data (side_head),
-      .o_count(side_count)
+      .DEPTH(OUT_DEPTH)
+  ) u_side_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (side_write),
+      .i_wr_addr(side_wr_seq_r),
+      .i_wr_data(side_in),
+      .i_rd_en  (side_read),
+      .i_rd_addr(side_rd_seq_r),
+      .o_rd_data(side_out)
   );
 
   // STEPS
   for (genvar step = 0; step < MAX_LAYERS; step++) begin : g_step
-    tbr_qr_step #(
-        .STEP(step)
-    ) u_step (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_adv  (adv),
-        .i_valid(col_valid[step]),
-        .i_first(col_first[step]),
-        .i_col  (col[step]),
-        .o_valid(col_valid[step+1]),
-        .o_first(col_first[step+1]),
-        .o_col  (col[step+1])
-    );
+    localparam int ROWS = QR_ROWS - step;
+
+    cplx_entry_t [ROWS-2:0]            rows;
+    logic        [tag_width(step+1)-1:0] tag;
+
+    if (step == 0) begin : g_first
+      tbr_qr_step #(
+          .STEP(step)
+      ) u_step (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(col_valid[step]),
+          .i_first(col_first[step]),
+          .i_rows (first_rows),
+          .i_tag  (first_meta),
+          .o_valid(col_valid[step+1]),
+          .o_first(col_first[step+1]),
+          .o_rows (rows),
+          .o_tag  (tag)
+      );
+    end else begin : g_next
+      tbr_qr_step #(
+          .STEP(step)
+      ) u_step (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(col_valid[step]),
+          .i_first(col_first[step]),
+          .i_rows (g_step[step-1].rows),
+          .i_tag  (g_step[step-1].tag),
+          .o_valid(col_valid[step+1]),
+          .o_first(col_first[step+1]),
+          .o_rows (rows),
+          .o_tag  (tag)
+      );
+    end
   end
 
   // OUTPUT
   tbr_qr_out u_out (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_adv     (adv),
-      .i_valid   (col_valid[MAX_LAYERS]),
-      .i_first   (col_first[MAX_LAYERS]),
-      .i_col     (col[MAX_LAYERS]),
-      .i_side    (side_head),
-      .o_side_pop(side_pop),
-      .o_valid   (rec_valid),
-      .o_qr      (rec)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (col_valid[MAX_LAYERS]),
+      .i_first    (col_first[MAX_LAYERS]),
+      .i_tag      (g_step[MAX_LAYERS-1].tag),
+      .i_side     (side_out),
+      .o_side_read(side_read),
+      .o_valid    (rec_valid),
+      .o_qr       (rec)
   );
 
-  tbr_fifo #(
-      .WIDTH($bits(qr_rec_t)),
+  // OUTPUT BUFFER
+  // A record is read into the head register once it is written, never in
+  // the cycle of its write.
+  assign buf_read = (buf_rd_ptr_r != buf_wr_ptr_r) && !buf_pending_r && (!head_valid_r || pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_wr_ptr_r  <= '0;
+      buf_rd_ptr_r  <= '0;
+      buf_pending_r <= 1'b0;
+      head_valid_r  <= 1'b0;
+    end else begin
+      if (rec_valid) begin
+        buf_wr_ptr_r <= buf_wr_ptr_r + 1'b1;
+      end
+      if (buf_read) begin
+        buf_rd_ptr_r <= buf_rd_ptr_r + 1'b1;
+      end
+      buf_pending_r <= buf_read;
+      if (buf_pending_r) begin
+        head_valid_r <= 1'b1;
+      end else if (pop) begin
+        head_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  tbr_ram_1r1w #(
+      .WIDTH($bits(stored_rec_t)),
       .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(rec_valid),
-      .o_ready(out_ready),
-      .i_data (rec),
-      .o_valid(o_qr_valid),
-      .i_ready(i_qr_ready),
-      .o_data (o_qr),
-      .o_count(out_count)
+  ) u_out_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (rec_valid),
+      .i_wr_addr(buf_wr_ptr_r[SEQ_W-1:0]),
+      .i_wr_data(pack_record(rec)),
+      .i_rd_en  (buf_read),
+      .i_rd_addr(buf_rd_ptr_r[SEQ_W-1:0]),
+      .o_rd_data(buf_word)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (buf_pending_r) begin
+      head_r <= unpack_record(buf_word);
+    end
+  end
+
+  assign o_qr_valid = head_valid_r;
+  assign o_qr       = head_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -144,24 +281,22 @@ module tbr_qr
     o_qr_valid && !i_qr_ready |=> o_qr_valid && $stable(
       o_qr
   ));
-  a_side_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_push |-> side_ready);
-  a_side_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_pop |-> side_valid);
-  a_side_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_count <= $bits(
-      side_count
-  )'(SIDE_DEPTH - 1));
-  a_out_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_count <= $bits(
-      out_count
-  )'(OUT_DEPTH));
-  a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid |-> out_ready);
-  // One group every 8 cycles while the output moves.
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    outstanding_r <= (SEQ_W + 1)'(OUT_DEPTH));
+  a_no_pop_without_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> outstanding_r != '0);
+  a_buffer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_valid |-> buf_wr_ptr_r - buf_rd_ptr_r < (SEQ_W + 1)'(OUT_DEPTH));
+  a_side_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_read |-> side_rd_seq_r != side_wr_seq_r);
+  a_head_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_pending_r |-> !head_valid_r);
+  // One group every 8 cycles while credits remain.
   a_group_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept ##1 adv [* GROUP_CYCLES - 1] |=> adv |-> o_grp_ready);
+    accept ##1 (outstanding_r < (SEQ_W + 1)'(OUT_DEPTH - 1)) [* GROUP_CYCLES - 1] |=> o_grp_ready);
 `endif
 
 endmodule

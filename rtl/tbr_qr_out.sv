@@ -2,18 +2,19 @@
 module tbr_qr_out
   import tbr_pkg::*;
   import tbr_qr_pkg::*;
-(
+#(
+    localparam int TAG_W = tag_width(MAX_LAYERS)
+) (
     input  logic     i_clk,
     input  logic     i_rst_n,
-    input  logic     i_adv,
     input  logic     i_valid,
     input  logic     i_first,
-    // The rows of the last step are spent, only side values and metadata count.
+    // The scale of a column and its pivot flags are spent by now.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  col_t     i_col,
+    input  logic     [TAG_W-1:0] i_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  qr_side_t i_side,      // head of the sideband FIFO
-    output logic     o_side_pop,
+    input  qr_side_t i_side,      // read the cycle after o_side_read
+    output logic     o_side_read,
     output logic     o_valid,
     output qr_rec_t  o_qr
 );
@@ -49,6 +50,7 @@ module tbr_qr_out
   cplx16_t    [   QR_COLS-1:0][ MAX_LAYERS-1:0] side_r;
   logic       [MAX_LAYERS-1:0][LAYER_IDX_W-1:0] pos_r;
   logic       [     COL_W-1:0]                  slot;
+  col_meta_t                                    in_meta;
 
   // SORTED VALUES
   logic                                         sort_valid_r;
@@ -125,13 +127,14 @@ module tbr_qr_out
   endfunction
 
   // COLLECTION
+  assign in_meta = col_meta_t'(i_tag[META_W-1:0]);
   assign slot = i_first ? '0 : slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_r <= '0;
       full_r <= 1'b0;
-    end else if (i_adv) begin
+    end else begin
       if (i_valid) begin
         slot_r <= slot + 1'b1;
       end
@@ -140,15 +143,15 @@ module tbr_qr_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv && i_valid) begin
+    if (i_valid) begin
       for (int col = 0; col < QR_COLS; col++) begin
-        if (i_col.meta.id == COL_W'(col)) begin
-          side_r[col] <= i_col.side;
+        if (in_meta.id == COL_W'(col)) begin
+          side_r[col] <= i_tag[TAG_W-1:META_W];
         end
       end
       for (int col = 0; col < MAX_LAYERS; col++) begin
-        if (i_col.meta.id == COL_W'(col)) begin
-          pos_r[col] <= i_col.meta.pos;
+        if (in_meta.id == COL_W'(col)) begin
+          pos_r[col] <= in_meta.pos;
         end
       end
     end
@@ -165,22 +168,20 @@ module tbr_qr_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sort_valid_r <= 1'b0;
-    end else if (i_adv) begin
+    end else begin
       sort_valid_r <= full_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      perm_r <= perm_nxt;
-      for (int row = 0; row < MAX_LAYERS; row++) begin
-        diag_r[row] <= side_r[perm_nxt[row]][row].re;
-        for (int col = 0; col < MAX_LAYERS; col++) begin
-          off_r[row][col] <= side_r[perm_nxt[col]][row];
-        end
-        for (int rx = 0; rx < MAX_RX; rx++) begin
-          gain_in_r[row][rx] <= side_r[MAX_LAYERS+rx][row];
-        end
+    perm_r <= perm_nxt;
+    for (int row = 0; row < MAX_LAYERS; row++) begin
+      diag_r[row] <= side_r[perm_nxt[row]][row].re;
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        off_r[row][col] <= side_r[perm_nxt[col]][row];
+      end
+      for (int rx = 0; rx < MAX_RX; rx++) begin
+        gain_in_r[row][rx] <= side_r[MAX_LAYERS+rx][row];
       end
     end
   end
@@ -190,37 +191,35 @@ module tbr_qr_out
     if (!i_rst_n) begin
       prod_valid_r <= 1'b0;
       fix_valid_r  <= 1'b0;
-    end else if (i_adv) begin
+    end else begin
       prod_valid_r <= sort_valid_r;
       fix_valid_r  <= prod_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      prod_perm_r <= perm_r;
-      for (int row = 0; row < MAX_LAYERS; row++) begin
-        diag_prod_r[row] <= gain_product(diag_r[row], row);
-        for (int col = 0; col < MAX_LAYERS; col++) begin
-          off_prod_r[row][col].re <= gain_product(off_r[row][col].re, row);
-          off_prod_r[row][col].im <= gain_product(off_r[row][col].im, row);
-        end
-        for (int rx = 0; rx < MAX_RX; rx++) begin
-          g_prod_r[row][rx].re <= gain_product(gain_in_r[row][rx].re, row);
-          g_prod_r[row][rx].im <= gain_product(gain_in_r[row][rx].im, row);
-        end
+    prod_perm_r <= perm_r;
+    for (int row = 0; row < MAX_LAYERS; row++) begin
+      diag_prod_r[row] <= gain_product(diag_r[row], row);
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        off_prod_r[row][col].re <= gain_product(off_r[row][col].re, row);
+        off_prod_r[row][col].im <= gain_product(off_r[row][col].im, row);
       end
-      fix_r.perm <= prod_perm_r;
-      for (int row = 0; row < MAX_LAYERS; row++) begin
-        fix_r.diag[row] <= gain_round(diag_prod_r[row]);
-        for (int col = 0; col < MAX_LAYERS; col++) begin
-          fix_r.off[row][col].re <= gain_round(off_prod_r[row][col].re);
-          fix_r.off[row][col].im <= gain_round(off_prod_r[row][col].im);
-        end
-        for (int rx = 0; rx < MAX_RX; rx++) begin
-          fix_r.g[row][rx].re <= gain_round(g_prod_r[row][rx].re);
-          fix_r.g[row][rx].im <= gain_round(g_prod_r[row][rx].im);
-        end
+      for (int rx = 0; rx < MAX_RX; rx++) begin
+        g_prod_r[row][rx].re <= gain_product(gain_in_r[row][rx].re, row);
+        g_prod_r[row][rx].im <= gain_product(gain_in_r[row][rx].im, row);
+      end
+    end
+    fix_r.perm <= prod_perm_r;
+    for (int row = 0; row < MAX_LAYERS; row++) begin
+      fix_r.diag[row] <= gain_round(diag_prod_r[row]);
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        fix_r.off[row][col].re <= gain_round(off_prod_r[row][col].re);
+        fix_r.off[row][col].im <= gain_round(off_prod_r[row][col].im);
+      end
+      for (int rx = 0; rx < MAX_RX; rx++) begin
+        fix_r.g[row][rx].re <= gain_round(g_prod_r[row][rx].re);
+        fix_r.g[row][rx].im <= gain_round(g_prod_r[row][rx].im);
       end
     end
   end
@@ -229,70 +228,58 @@ module tbr_qr_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rank_valid_r <= '0;
-    end else if (i_adv) begin
+    end else begin
       rank_valid_r <= {rank_valid_r[RANK_DEPTH-2:0], fix_valid_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      rank_fix_r <= {rank_fix_r[RANK_DEPTH-2:0], fix_r};
-    end
+    rank_fix_r <= {rank_fix_r[RANK_DEPTH-2:0], fix_r};
   end
 
   // SQUARES
   // Column k of R holds the diagonal and the entries above it.
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      for (int col = 0; col < MAX_LAYERS; col++) begin
-        diag_sq_r[col] <= square(fix_r.diag[col]);
-        for (int row = 0; row < MAX_LAYERS; row++) begin
-          re_sq_r[row][col] <= (row < col) ? square(fix_r.off[row][col].re) : '0;
-          im_sq_r[row][col] <= (row < col) ? square(fix_r.off[row][col].im) : '0;
-        end
+    for (int col = 0; col < MAX_LAYERS; col++) begin
+      diag_sq_r[col] <= square(fix_r.diag[col]);
+      for (int row = 0; row < MAX_LAYERS; row++) begin
+        re_sq_r[row][col] <= (row < col) ? square(fix_r.off[row][col].re) : '0;
+        im_sq_r[row][col] <= (row < col) ? square(fix_r.off[row][col].im) : '0;
       end
     end
   end
 
   // COLUMN ENERGY
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      for (int col = 0; col < MAX_LAYERS; col++) begin
-        term_r[col] <= '0;
-        term_r[col][0] <= ENERGY_W'(diag_sq_r[col]);
-        for (int row = 0; row < MAX_LAYERS && row < TERMS - 1; row++) begin
-          term_r[col][row+1] <= ENERGY_W'(re_sq_r[row][col]) + ENERGY_W'(im_sq_r[row][col]);
-        end
+    for (int col = 0; col < MAX_LAYERS; col++) begin
+      term_r[col] <= '0;
+      term_r[col][0] <= ENERGY_W'(diag_sq_r[col]);
+      for (int row = 0; row < MAX_LAYERS && row < TERMS - 1; row++) begin
+        term_r[col][row+1] <= ENERGY_W'(re_sq_r[row][col]) + ENERGY_W'(im_sq_r[row][col]);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      for (int col = 0; col < MAX_LAYERS; col++) begin
-        half_diag_r[col] <= term_r[col][0];
-        half_r[col][0]   <= term_r[col][0] + term_r[col][1];
-        half_r[col][1]   <= term_r[col][2] + term_r[col][3];
-      end
+    for (int col = 0; col < MAX_LAYERS; col++) begin
+      half_diag_r[col] <= term_r[col][0];
+      half_r[col][0]   <= term_r[col][0] + term_r[col][1];
+      half_r[col][1]   <= term_r[col][2] + term_r[col][3];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      for (int col = 0; col < MAX_LAYERS; col++) begin
-        sum_diag_r[col]   <= half_diag_r[col];
-        col_energy_r[col] <= half_r[col][0] + half_r[col][1];
-      end
+    for (int col = 0; col < MAX_LAYERS; col++) begin
+      sum_diag_r[col]   <= half_diag_r[col];
+      col_energy_r[col] <= half_r[col][0] + half_r[col][1];
     end
   end
 
   // LOG ESTIMATES
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      for (int col = 0; col < MAX_LAYERS; col++) begin
-        diag_log_r[col] <= log_estimate(sum_diag_r[col]);
-        col_log_r[col]  <= log_estimate(col_energy_r[col]);
-      end
+    for (int col = 0; col < MAX_LAYERS; col++) begin
+      diag_log_r[col] <= log_estimate(sum_diag_r[col]);
+      col_log_r[col]  <= log_estimate(col_energy_r[col]);
     end
   end
 
@@ -350,8 +337,8 @@ module tbr_qr_out
     o_qr.g[0][1].im[0] = i_side.shift[3];
   end
 
-  assign o_valid    = rank_valid_r[RANK_DEPTH-1] && i_adv;
-  assign o_side_pop = rank_valid_r[RANK_DEPTH-1] && i_adv;
+  assign o_valid     = rank_valid_r[RANK_DEPTH-1];
+  assign o_side_read = rank_valid_r[RANK_DEPTH-2];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -359,7 +346,7 @@ module tbr_qr_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first |-> i_valid);
   a_group_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_adv && i_valid && !i_first |-> slot_r != '0);
+    i_valid && !i_first |-> slot_r != '0);
   a_perm_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sort_valid_r |-> $countones(
       perm_decode(perm_r)

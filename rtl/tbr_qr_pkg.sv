@@ -3,16 +3,22 @@ package tbr_qr_pkg;
   import tbr_pkg::*;
 
   // SIZES
-  localparam int QR_ROWS = 8;
+  localparam int QR_ROWS = MAX_RX + MAX_LAYERS;  // live rows of the first step
   localparam int QR_COLS = MAX_LAYERS + MAX_RX;
   localparam int COL_W = 3;  // column index
   localparam int NITER = 14;  // micro-rotations per level
   localparam int LEVELS = 4;  // phase level and three real levels
+  localparam int FACTORS = 4;  // gain factors of a row that sits a level out
   localparam int BANKS = 4;  // groups held by a reorder RAM
   localparam int BANK_W = 2;
+  localparam int SEQ_W = 6;  // group sequence number
+  localparam int OUT_DEPTH = 1 << SEQ_W;  // output buffer entries and credits
 
   // NUMBER FORMATS
-  localparam int DATA_W = 28;  // internal entry, 12 + b fraction bits
+  localparam int ENTRY_W = 25;  // column entry between steps, 12 + b fraction bits
+  localparam int PHASE_W = 26;  // phase level and level 1
+  localparam int LEVEL2_W = 27;
+  localparam int LEVEL3_W = 28;  // level 3 and the renormalization input
   localparam int CLIP = (1 << 22) - 1;  // input entry bound
   localparam int KEY_W = 34;  // key in its column's scale
   localparam int ALIGNED_KEY_W = 54;  // key in the common scale
@@ -21,11 +27,12 @@ package tbr_qr_pkg;
   localparam int GAIN_W = 15;
   localparam int T_W = 16;
   localparam int SIGMA2_FLOOR = 16;
+  localparam int SIDE_W = 2 * SAMPLE_W;
 
   typedef struct packed {
-    logic signed [DATA_W-1:0] im;
-    logic signed [DATA_W-1:0] re;
-  } cplx_int_t;
+    logic signed [ENTRY_W-1:0] im;
+    logic signed [ENTRY_W-1:0] re;
+  } cplx_entry_t;
 
   typedef struct packed {
     logic [COL_W-1:0]       id;
@@ -35,12 +42,7 @@ package tbr_qr_pkg;
     logic [3:0]             scale;   // extra fraction bits b of a data column
   } col_meta_t;
 
-  // One column as it moves between the steps
-  typedef struct packed {
-    col_meta_t                meta;
-    cplx16_t [MAX_LAYERS-1:0] side;  // row 0 of each finished step
-    cplx_int_t [QR_ROWS-1:0]  rows;
-  } col_t;
+  localparam int META_W = $bits(col_meta_t);
 
   // Group sideband kept beside the pipeline
   typedef struct packed {
@@ -48,6 +50,21 @@ package tbr_qr_pkg;
     logic [GROUP_ID_W-1:0] group_id;
     logic [G_SHIFT_W-1:0]  shift;
   } qr_side_t;
+
+  // Shift of gain factor i of a row that sits a level out
+  function automatic int factor_shift(input int index);
+    unique case (index)
+      0: return 1;
+      1: return 4;
+      2: return 5;
+      default: return 9;
+    endcase
+  endfunction
+
+  // A column's tag before step k: its metadata and the side values of steps 0 to k-1
+  function automatic int tag_width(input int step);
+    return META_W + SIDE_W * step;
+  endfunction
 
   // GAIN CONSTANTS, round(2^14 (8 / A^4)^(k+1))
   localparam logic [3:0][GAIN_W-1:0] GAIN_FIX = {15'd22945, 15'd21092, 15'd19389, 15'd17823};
@@ -95,27 +112,9 @@ package tbr_qr_pkg;
     endcase
   endfunction
 
-  // Round half up by n bits, n >= 1
-  function automatic logic signed [DATA_W-1:0] round_shift(input logic signed [DATA_W-1:0] value,
-                                                           input int n);
-    logic signed [DATA_W:0] wide;
-    wide = {value[DATA_W-1], value} + (DATA_W + 1)'(1 << (n - 1));
-    return DATA_W'(wide >>> n);
-  endfunction
-
-  // Round half up by 6 + scale bits, scale 0 to 10
-  function automatic logic signed [DATA_W-1:0] round_side(input logic signed [DATA_W-1:0] value,
-                                                          input logic [3:0] scale);
-    logic signed [DATA_W:0] wide;
-    logic        [     4:0] amount;
-    amount = 5'd6 + 5'(scale);
-    wide   = {value[DATA_W-1], value} + ((DATA_W + 1)'(1) << (amount - 5'd1));
-    return DATA_W'(wide >>> amount);
-  endfunction
-
-  function automatic logic signed [15:0] sat16(input logic signed [DATA_W-1:0] value);
-    if (value > DATA_W'(32767)) return 16'sd32767;
-    if (value < -DATA_W'(32768)) return -16'sd32768;
+  function automatic logic signed [SAMPLE_W-1:0] sat16(input logic signed [LEVEL3_W-1:0] value);
+    if (value > LEVEL3_W'(32767)) return 16'sd32767;
+    if (value < -LEVEL3_W'(32768)) return -16'sd32768;
     return value[15:0];
   endfunction
 

@@ -5,7 +5,6 @@ module tbr_qr_scale
 (
     input  logic     i_clk,
     input  logic     i_rst_n,
-    input  logic     i_adv,
     input  logic     i_start,
     // Only tbr_irc uses the covariance, so it is ignored here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -15,7 +14,8 @@ module tbr_qr_scale
     output qr_side_t o_side,
     output logic     o_valid,
     output logic     o_first,
-    output col_t     o_col
+    output cplx_entry_t [QR_ROWS-1:0] o_rows,
+    output col_meta_t o_meta
 );
 
   localparam int PROD_W = 32;
@@ -112,7 +112,8 @@ module tbr_qr_scale
   logic       [           3:0]                 round_data_shift_r;
   cplx_prod_t [    MAX_RX-1:0]                 round_nxt;
 
-  col_t                                        col_nxt;
+  cplx_entry_t [QR_ROWS-1:0]                   rows_nxt;
+  col_meta_t                                   meta_nxt;
 
   function automatic logic [5:0] count_lead_zeros(input logic [31:0] value);
     logic [5:0] count;
@@ -165,10 +166,10 @@ module tbr_qr_scale
     return (value + half) >>> amount;
   endfunction
 
-  function automatic logic signed [DATA_W-1:0] clip(input logic signed [PROD_W-1:0] value);
-    if (value > PROD_W'(CLIP)) return DATA_W'(CLIP);
-    if (value < -PROD_W'(CLIP)) return -DATA_W'(CLIP);
-    return DATA_W'(value);
+  function automatic logic signed [ENTRY_W-1:0] clip(input logic signed [PROD_W-1:0] value);
+    if (value > PROD_W'(CLIP)) return ENTRY_W'(CLIP);
+    if (value < -PROD_W'(CLIP)) return -ENTRY_W'(CLIP);
+    return ENTRY_W'(value);
   endfunction
 
   // RSQRT TABLE
@@ -208,7 +209,7 @@ module tbr_qr_scale
       valid_2_r <= 1'b0;
       valid_3_r <= 1'b0;
       valid_4_r <= 1'b0;
-    end else if (i_adv) begin
+    end else begin
       valid_4_r <= valid_3_r;
       valid_0_r <= i_start;
       valid_1_r <= valid_0_r;
@@ -218,38 +219,36 @@ module tbr_qr_scale
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      keep_0_r   <= '{job: i_grp.job, group_id: i_grp.group_id, h: i_grp.h};
-      sigma2_0_r <= i_grp.sigma2;
-      keep_1_r   <= keep_0_r;
-      hmag_1_r   <= hmag;
-      for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-        hbits_2_r[layer] <= bit_length(hmag_1_r[layer]);
-      end
-      hbits_3_r <= hbits_2_r;
-      hbits_4_r <= hbits_3_r;
-      scale_4_r <= scale_round[15:0];
-      shift_4_r <= shift_3_r;
-      rsqrt_4_r <= rsqrt_3_r;
-      h_4_r <= keep_3_r.h;
-      shape_4_r <= '{
-          layers: keep_3_r.job.desc.layers,
-          rx: keep_3_r.job.desc.rx,
-          qam: keep_3_r.job.desc.qam
-      };
-      sigma2_1_r <= sigma2_floor;
-      shift_1_r <= G_SHIFT_W'(lead_zeros >> 1);
-      keep_2_r <= keep_1_r;
-      shift_2_r <= shift_1_r;
-      rsqrt_2_r <= rsqrt_value;
-      keep_3_r <= keep_2_r;
-      shift_3_r <= shift_2_r;
-      rsqrt_3_r <= rsqrt_2_r;
-      scale_3_r <= 32'(qam_cm(keep_2_r.job.desc.qam)) * 32'(rsqrt_2_r);
+    keep_0_r   <= '{job: i_grp.job, group_id: i_grp.group_id, h: i_grp.h};
+    sigma2_0_r <= i_grp.sigma2;
+    keep_1_r   <= keep_0_r;
+    hmag_1_r   <= hmag;
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      hbits_2_r[layer] <= bit_length(hmag_1_r[layer]);
     end
+    hbits_3_r <= hbits_2_r;
+    hbits_4_r <= hbits_3_r;
+    scale_4_r <= scale_round[15:0];
+    shift_4_r <= shift_3_r;
+    rsqrt_4_r <= rsqrt_3_r;
+    h_4_r <= keep_3_r.h;
+    shape_4_r <= '{
+        layers: keep_3_r.job.desc.layers,
+        rx: keep_3_r.job.desc.rx,
+        qam: keep_3_r.job.desc.qam
+    };
+    sigma2_1_r <= sigma2_floor;
+    shift_1_r <= G_SHIFT_W'(lead_zeros >> 1);
+    keep_2_r <= keep_1_r;
+    shift_2_r <= shift_1_r;
+    rsqrt_2_r <= rsqrt_value;
+    keep_3_r <= keep_2_r;
+    shift_3_r <= shift_2_r;
+    rsqrt_3_r <= rsqrt_2_r;
+    scale_3_r <= 32'(qam_cm(keep_2_r.job.desc.qam)) * 32'(rsqrt_2_r);
   end
 
-  assign o_side_valid    = valid_2_r && i_adv;
+  assign o_side_valid    = valid_2_r;
   assign o_side.job      = keep_2_r.job;
   assign o_side.group_id = keep_2_r.group_id;
   assign o_side.shift    = shift_2_r;
@@ -262,7 +261,7 @@ module tbr_qr_scale
     if (!i_rst_n) begin
       gen_active_r <= 1'b0;
       gen_slot_r   <= '0;
-    end else if (i_adv) begin
+    end else begin
       if (gen_start) begin
         gen_active_r <= 1'b1;
         gen_slot_r   <= '0;
@@ -274,7 +273,7 @@ module tbr_qr_scale
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv && gen_start) begin
+    if (gen_start) begin
       gen_h_r          <= h_4_r;
       gen_shape_r      <= shape_4_r;
       gen_shift_r      <= shift_4_r;
@@ -294,31 +293,29 @@ module tbr_qr_scale
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prod_valid_r <= 1'b0;
-    end else if (i_adv) begin
+    end else begin
       prod_valid_r <= gen_active_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      prod_slot_r <= gen_slot_r;
-      prod_shape_r <= gen_shape_r;
-      prod_shift_r <= gen_shift_r;
-      prod_rsqrt_r <= gen_rsqrt_r;
-      prod_data_shift_r <= '0;
+    prod_slot_r <= gen_slot_r;
+    prod_shape_r <= gen_shape_r;
+    prod_shift_r <= gen_shift_r;
+    prod_rsqrt_r <= gen_rsqrt_r;
+    prod_data_shift_r <= '0;
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      if (col_h[layer]) begin
+        prod_data_shift_r <= gen_data_shift_r[layer];
+      end
+    end
+    for (int rx = 0; rx < MAX_RX; rx++) begin
+      prod_r[rx].re <= '0;
+      prod_r[rx].im <= '0;
       for (int layer = 0; layer < MAX_LAYERS; layer++) begin
         if (col_h[layer]) begin
-          prod_data_shift_r <= gen_data_shift_r[layer];
-        end
-      end
-      for (int rx = 0; rx < MAX_RX; rx++) begin
-        prod_r[rx].re <= '0;
-        prod_r[rx].im <= '0;
-        for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-          if (col_h[layer]) begin
-            prod_r[rx].re <= PROD_W'(gen_h_r[rx][layer].re) * $signed({1'b0, gen_scale_r});
-            prod_r[rx].im <= PROD_W'(gen_h_r[rx][layer].im) * $signed({1'b0, gen_scale_r});
-          end
+          prod_r[rx].re <= PROD_W'(gen_h_r[rx][layer].re) * $signed({1'b0, gen_scale_r});
+          prod_r[rx].im <= PROD_W'(gen_h_r[rx][layer].im) * $signed({1'b0, gen_scale_r});
         end
       end
     end
@@ -335,19 +332,17 @@ module tbr_qr_scale
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       round_valid_r <= 1'b0;
-    end else if (i_adv) begin
+    end else begin
       round_valid_r <= prod_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      round_slot_r       <= prod_slot_r;
-      round_r            <= round_nxt;
-      round_shape_r      <= prod_shape_r;
-      round_rsqrt_r      <= prod_rsqrt_r;
-      round_data_shift_r <= prod_data_shift_r;
-    end
+    round_slot_r       <= prod_slot_r;
+    round_r            <= round_nxt;
+    round_shape_r      <= prod_shape_r;
+    round_rsqrt_r      <= prod_rsqrt_r;
+    round_data_shift_r <= prod_data_shift_r;
   end
 
   // COLUMN ASSEMBLY
@@ -356,21 +351,22 @@ module tbr_qr_scale
     logic [RX_W-1:0]    rx_count;
     layers          = round_shape_r.layers;
     rx_count        = round_shape_r.rx;
-    col_nxt         = '0;
-    col_nxt.meta.id = round_slot_r;
+    rows_nxt        = '0;
+    meta_nxt        = '0;
+    meta_nxt.id = round_slot_r;
     if (round_slot_r < GEN_SLOT_W'(MAX_LAYERS)) begin
-      col_nxt.meta.scale  = round_data_shift_r;
-      col_nxt.meta.unused = (LAYER_W'(round_slot_r) >= layers);
+      meta_nxt.scale  = round_data_shift_r;
+      meta_nxt.unused = (LAYER_W'(round_slot_r) >= layers);
       if (LAYER_W'(round_slot_r) < layers) begin
         for (int rx = 0; rx < MAX_RX; rx++) begin
           if (RX_W'(rx) < rx_count) begin
-            col_nxt.rows[rx].re = clip(round_r[rx].re);
-            col_nxt.rows[rx].im = clip(round_r[rx].im);
+            rows_nxt[rx].re = clip(round_r[rx].re);
+            rows_nxt[rx].im = clip(round_r[rx].im);
           end
         end
         for (int layer = 0; layer < MAX_LAYERS; layer++) begin
           if (round_slot_r == GEN_SLOT_W'(layer)) begin
-            col_nxt.rows[MAX_RX+layer].re = DATA_W'(qam_mc(round_shape_r.qam)) <<<
+            rows_nxt[MAX_RX+layer].re = ENTRY_W'(qam_mc(round_shape_r.qam)) <<<
                 round_data_shift_r;
           end
         end
@@ -378,7 +374,7 @@ module tbr_qr_scale
     end else begin
       for (int rx = 0; rx < MAX_RX; rx++) begin
         if (round_slot_r == GEN_SLOT_W'(MAX_LAYERS + rx) && RX_W'(rx) < rx_count) begin
-          col_nxt.rows[rx].re = DATA_W'({round_rsqrt_r, 5'd0});
+          rows_nxt[rx].re = ENTRY_W'({round_rsqrt_r, 5'd0});
         end
       end
     end
@@ -388,23 +384,22 @@ module tbr_qr_scale
     if (!i_rst_n) begin
       o_valid <= 1'b0;
       o_first <= 1'b0;
-    end else if (i_adv) begin
+    end else begin
       o_valid <= round_valid_r;
       o_first <= round_valid_r && (round_slot_r == '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      o_col <= col_nxt;
-    end
+    o_rows <= rows_nxt;
+    o_meta <= meta_nxt;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_start_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_adv && gen_start |-> !gen_active_r || gen_last);
+    gen_start |-> !gen_active_r || gen_last);
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_1_r |-> shift_1_r <= G_SHIFT_W'(13));

@@ -4,9 +4,14 @@
 
 #include "tbr_front.h"
 
-#define ROWS 8
+#define ROWS (TBR_MAX_RX + TBR_MAX_LAYERS_ANY)
 #define MAX_COLS (TBR_MAX_LAYERS_ANY + TBR_MAX_RX)
 #define ITERATIONS 14
+
+/* entry widths between steps and at the end of each level */
+#define STEP_BITS 25
+#define PHASE_BITS 26
+#define LEVEL_BITS(level) ((level) < 2 ? 26 : (level) == 2 ? 27 : 28)
 
 static int64_t rnd(int64_t x, int n)
 {
@@ -23,12 +28,14 @@ static int64_t clamp(int64_t v, int64_t low, int64_t high)
   return v < low ? low : v > high ? high : v;
 }
 
-/* Matrix entries wrap at 28 bits as the registers do. The scaling keeps
- * them below 2^27, so the wrap should never act. */
-static int64_t s28(int64_t v)
+/* Entries wrap at the width of the stage that holds them, as the registers
+ * do. The ranges keep every entry inside its width, so the wrap should never
+ * act. */
+static int64_t wrap(int64_t v, int bits)
 {
-  v &= ((int64_t)1 << 28) - 1;
-  return v >= ((int64_t)1 << 27) ? v - ((int64_t)1 << 28) : v;
+  const int64_t half = (int64_t)1 << (bits - 1);
+  v &= 2 * half - 1;
+  return v >= half ? v - 2 * half : v;
 }
 
 /* PER-QAM CONSTANTS */
@@ -86,50 +93,74 @@ typedef struct {
   int cols;
 } matrix;
 
-static void phase_level(matrix *a, int pivot)
+static void phase_level(matrix *a, int pivot, int live)
 {
-  for (int r = 0; r < ROWS; r++) {
+  for (int r = 0; r < live; r++) {
     int64_t x = a->re[pivot][r], y = a->im[pivot][r];
     if (x < 0)
       for (int c = 0; c < a->cols; c++) {
         int64_t re = a->re[c][r], im = a->im[c][r];
-        a->re[c][r] = s28(y >= 0 ? im : -im);
-        a->im[c][r] = s28(y >= 0 ? -re : re);
+        a->re[c][r] = wrap(y >= 0 ? im : -im, STEP_BITS);
+        a->im[c][r] = wrap(y >= 0 ? -re : re, STEP_BITS);
       }
 
     for (int i = 0; i < ITERATIONS; i++) {
       int64_t d = a->im[pivot][r] >= 0 ? 1 : -1;
       for (int c = 0; c < a->cols; c++) {
         int64_t re = a->re[c][r], im = a->im[c][r];
-        a->re[c][r] = s28(re + d * (im >> i));
-        a->im[c][r] = s28(im - d * (re >> i));
+        a->re[c][r] = wrap(re + d * (im >> i), PHASE_BITS);
+        a->im[c][r] = wrap(im - d * (re >> i), PHASE_BITS);
       }
     }
   }
 }
 
-static void real_pair(matrix *a, int pivot, int ra, int rb)
+/* Real level 1, 2 or 3 pairs row r with row r + span, span = 2^(level-1), for
+ * r a multiple of 2 span. A pair is used when both rows are live. A live row
+ * in no used pair sits the level out and takes the level's gain from four
+ * shift-and-add factors instead. */
+static void real_level(matrix *a, int pivot, int live, int level)
 {
+  static const int sit_out_shift[4] = {1, 4, 5, 9};
+  const int span = 1 << (level - 1), bits = LEVEL_BITS(level);
+  int paired[ROWS] = {0};
+  for (int ra = 0; ra + span < live; ra += 2 * span)
+    paired[ra] = paired[ra + span] = 1;
+
   for (int i = 0; i < ITERATIONS; i++) {
-    int64_t d = a->re[pivot][rb] >= 0 ? 1 : -1;
-    for (int c = 0; c < a->cols; c++) {
-      int64_t u = a->re[c][ra], w = a->re[c][rb];
-      a->re[c][ra] = s28(u + d * (w >> i));
-      a->re[c][rb] = s28(w - d * (u >> i));
-      u = a->im[c][ra];
-      w = a->im[c][rb];
-      a->im[c][ra] = s28(u + d * (w >> i));
-      a->im[c][rb] = s28(w - d * (u >> i));
+    for (int ra = 0; ra + span < live; ra += 2 * span) {
+      const int rb = ra + span;
+      int64_t d = a->re[pivot][rb] >= 0 ? 1 : -1;
+      for (int c = 0; c < a->cols; c++) {
+        int64_t u = a->re[c][ra], w = a->re[c][rb];
+        a->re[c][ra] = wrap(u + d * (w >> i), bits);
+        a->re[c][rb] = wrap(w - d * (u >> i), bits);
+        u = a->im[c][ra];
+        w = a->im[c][rb];
+        a->im[c][ra] = wrap(u + d * (w >> i), bits);
+        a->im[c][rb] = wrap(w - d * (u >> i), bits);
+      }
+    }
+
+    if (i >= 4)
+      continue;
+    for (int r = 0; r < live; r++) {
+      if (paired[r])
+        continue;
+      for (int c = 0; c < a->cols; c++) {
+        a->re[c][r] = wrap(a->re[c][r] + (a->re[c][r] >> sit_out_shift[i]), bits);
+        a->im[c][r] = wrap(a->im[c][r] + (a->im[c][r] >> sit_out_shift[i]), bits);
+      }
     }
   }
 }
 
 /* The shift brings every column's key to one scale, 2^-26 lattice units
  * squared, whatever its extra bits. */
-static uint64_t column_key(const matrix *a, int c, int extra)
+static uint64_t column_key(const matrix *a, int c, int extra, int live)
 {
   uint64_t key = 0;
-  for (int r = 0; r < ROWS; r++) {
+  for (int r = 0; r < live; r++) {
     int64_t q_re = clamp(a->re[c][r] >> 9, -32767, 32767);
     int64_t q_im = clamp(a->im[c][r] >> 9, -32767, 32767);
     key += (uint64_t)(q_re * q_re + q_im * q_im);
@@ -219,16 +250,17 @@ void tbr_qr_group(const tbr_build *b, const tbr_grp *in, tbr_qr_rec *out)
   for (int r = 0; r < X; r++)
     a.re[ML + r][r] = T << 5;
 
-  /* STEPS */
+  /* STEPS on the live rows only, NR - k of them in step k */
   int64_t sv_re[MAX_COLS][TBR_MAX_LAYERS_ANY], sv_im[MAX_COLS][TBR_MAX_LAYERS_ANY];
   int taken[TBR_MAX_LAYERS_ANY] = {0};
   for (int k = 0; k < ML; k++) {
+    const int live = MR + ML - k;
     int pivot = -1;
     uint64_t best = 0;
     for (int c = 0; c < ML; c++) {
       if (taken[c])
         continue;
-      uint64_t key = c >= L ? ((uint64_t)1 << 54) - 1 : column_key(&a, c, extra[c]);
+      uint64_t key = c >= L ? ((uint64_t)1 << 54) - 1 : column_key(&a, c, extra[c], live);
       if (pivot < 0 || key < best) {
         pivot = c;
         best = key;
@@ -237,27 +269,22 @@ void tbr_qr_group(const tbr_build *b, const tbr_grp *in, tbr_qr_rec *out)
     taken[pivot] = 1;
     out->perm[k] = pivot;
 
-    static const int second_level[4] = {0, 1, 4, 5};
-    phase_level(&a, pivot);
-    for (int r = 0; r < ROWS; r += 2)
-      real_pair(&a, pivot, r, r + 1);
-    for (int i = 0; i < 4; i++)
-      real_pair(&a, pivot, second_level[i], second_level[i] + 2);
-    for (int r = 0; r < 4; r++)
-      real_pair(&a, pivot, r, r + 4);
+    phase_level(&a, pivot, live);
+    for (int level = 1; level <= 3; level++)
+      real_level(&a, pivot, live, level);
 
     for (int c = 0; c < a.cols; c++) {
-      for (int r = 0; r < ROWS; r++) {
-        a.re[c][r] = rnd(a.re[c][r], 3);
-        a.im[c][r] = rnd(a.im[c][r], 3);
+      for (int r = 0; r < live; r++) {
+        a.re[c][r] = wrap(rnd(a.re[c][r], 3), STEP_BITS);
+        a.im[c][r] = wrap(rnd(a.im[c][r], 3), STEP_BITS);
       }
       int shift = c < ML ? 6 + extra[c] : 6;
       sv_re[c][k] = sat16(rnd(a.re[c][0], shift));
       sv_im[c][k] = sat16(rnd(a.im[c][0], shift));
-      memmove(&a.re[c][0], &a.re[c][1], sizeof(int64_t) * (ROWS - 1));
-      memmove(&a.im[c][0], &a.im[c][1], sizeof(int64_t) * (ROWS - 1));
-      a.re[c][ROWS - 1] = 0;
-      a.im[c][ROWS - 1] = 0;
+      memmove(&a.re[c][0], &a.re[c][1], sizeof(int64_t) * (live - 1));
+      memmove(&a.im[c][0], &a.im[c][1], sizeof(int64_t) * (live - 1));
+      a.re[c][live - 1] = 0;
+      a.im[c][live - 1] = 0;
     }
   }
 

@@ -442,6 +442,39 @@ module tbr_qr_tb;
     end
   end
 
+  // ADMISSION
+  // o_grp_ready follows from the cycles before alone: high when no group was
+  // taken in the previous 7 cycles and fewer than OUTPUT_ENTRIES groups are
+  // taken and not yet passed on. A reset drops every group, so the count and
+  // the spacing start afresh after it.
+  localparam int OUTPUT_ENTRIES = 64;
+  int outstanding = 0;
+  int outstanding_max = 0;
+  int since_taken = 8;
+  int admission_errors = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding = 0;
+      since_taken = 8;
+    end else begin
+      automatic bit want = since_taken >= 8 && outstanding < OUTPUT_ENTRIES;
+      if (grp_ready !== want) begin
+        admission_errors++;
+        if (admission_errors < 5) begin
+          $display("ERROR: o_grp_ready %b at cycle %0d, expected %b", grp_ready, cycle, want);
+          $display("  %0d groups outstanding, %0d cycles since one was taken", outstanding,
+                   since_taken);
+        end
+        errors++;
+      end
+      if (grp_valid && grp_ready) since_taken = 1;
+      else if (since_taken < 8) since_taken++;
+      outstanding += int'(grp_valid && grp_ready) - int'(qr_valid && qr_ready);
+      if (outstanding > outstanding_max) outstanding_max = outstanding;
+    end
+  end
+
   `include "tbr_source.svh"
 
   always @(posedge clk) begin
@@ -488,6 +521,9 @@ module tbr_qr_tb;
       errors++;
     end
   endtask
+
+  re_rec_t held_res[$];
+  int      full_outstanding = 0;
 
   initial begin
     int n;
@@ -582,6 +618,23 @@ module tbr_qr_tb;
     end
     drain(40000);
 
+    // Full output buffer: the REs are held back, so tbr_rot takes no more
+    // records and admission must stop at OUTPUT_ENTRIES groups outstanding.
+    // Records wait in the buffer here, so their latency is not measured.
+    stall_phase = 1'b1;
+    for (int i = 0; i < OUTPUT_ENTRIES + 16; i++) begin
+      automatic int layers = uniform(1, MAX_LAYERS);
+      add_group(make_group(
+                KIND_RANDOM, layers, uniform(layers > 2 ? layers : 2, MAX_RX), random_qam()), 2, 0);
+    end
+    held_res = re_queue;
+    re_queue.delete();
+    repeat (16 * OUTPUT_ENTRIES + 2 * LATENCY_LIMIT) @(posedge clk);
+    full_outstanding = outstanding;
+    re_queue = held_res;
+    drain(40000);
+    stall_phase = 1'b0;
+
     $display("decompositions %0d, lattice REs %0d, accuracy checked %0d (skipped %0d clipped)",
              checked, re_checked, accuracy_checked, accuracy_skipped);
     $display("column order differs from the float QR in %0d groups (clear-cut groups %0d)",
@@ -610,6 +663,12 @@ module tbr_qr_tb;
     end
     if (MAX_LAYERS == 4 && rate_flagged[4] * 10 < rate_seen[4] * 8) begin
       $display("ERROR: fewer than 80%% of rank-2 groups flagged at 20 dB");
+      errors++;
+    end
+    $display("admission: %0d cycles off the rule, at most %0d groups outstanding (%0d with REs held)",
+             admission_errors, outstanding_max, full_outstanding);
+    if (outstanding_max != OUTPUT_ENTRIES || full_outstanding != OUTPUT_ENTRIES) begin
+      $display("ERROR: admission did not stop at exactly %0d groups outstanding", OUTPUT_ENTRIES);
       errors++;
     end
     $display("latency %0d to %0d cycles, group spacing %0d to %0d cycles over %0d groups",

@@ -15,17 +15,16 @@ module tbr_qr
 
   localparam int GROUP_CYCLES = 8;
   localparam int PAIRS_UP = MAX_LAYERS * (MAX_LAYERS - 1) / 2;  // entries above the diagonal
-  localparam int TAG_W = tag_width(MAX_LAYERS);
 
   // Record as stored in the output buffer, without the entries that are always zero
   typedef struct packed {
-    job_t                                   job;
-    logic [GROUP_ID_W-1:0]                  group_id;
+    job_t                                    job;
+    logic [GROUP_ID_W-1:0]                   group_id;
     logic signed [MAX_LAYERS-1:0][LAT_W-1:0] r_diag;
-    cplx_lat_t [PAIRS_UP-1:0]               r_up;
-    cplx_lat_t [MAX_LAYERS-1:0][MAX_RX-1:0] g;
-    logic [MAX_LAYERS-1:0][LAYER_IDX_W-1:0] perm;
-    logic [MAX_LAYERS-1:0]                  rank;
+    cplx_lat_t [PAIRS_UP-1:0]                r_up;
+    cplx_lat_t [MAX_LAYERS-1:0][MAX_RX-1:0]  g;
+    logic [MAX_LAYERS-1:0][LAYER_IDX_W-1:0]  perm;
+    logic [MAX_LAYERS-1:0]                   rank;
   } stored_rec_t;
 
   function automatic stored_rec_t pack_record(input qr_rec_t rec);
@@ -69,46 +68,46 @@ module tbr_qr
   endfunction
 
   // ADMISSION
-  logic                                    accept;
-  logic                                    pop;
-  logic                                    ready_r;
-  logic        [                      2:0] gap_r;
-  logic        [                      2:0] gap_nxt;
-  logic        [                SEQ_W:0] outstanding_r;
-  logic        [                SEQ_W:0] outstanding_nxt;
+  logic                       accept;
+  logic                       pop;
+  logic                       ready_r;
+  logic        [         2:0] gap_r;
+  logic        [         2:0] gap_nxt;
+  logic        [     SEQ_W:0] outstanding_r;
+  logic        [     SEQ_W:0] outstanding_nxt;
 
   // SIDEBAND
-  logic                                    side_write;
-  qr_side_t                                side_in;
-  logic        [                SEQ_W-1:0] side_wr_seq_r;
-  logic                                    side_read;
-  logic        [                SEQ_W-1:0] side_rd_seq_r;
-  qr_side_t                                side_out;
+  logic                       side_write;
+  qr_side_t                   side_in;
+  logic        [   SEQ_W-1:0] side_wr_seq_r;
+  logic                       side_read;
+  logic        [   SEQ_W-1:0] side_rd_seq_r;
+  qr_side_t                   side_out;
 
   // COLUMNS BETWEEN STEPS
-  logic        [             MAX_LAYERS:0] col_valid;
-  logic        [             MAX_LAYERS:0] col_first;
-  cplx_entry_t [                QR_ROWS-1:0] first_rows;
-  col_meta_t                               first_meta;
+  logic        [MAX_LAYERS:0] col_valid;
+  logic        [MAX_LAYERS:0] col_first;
+  cplx_entry_t [ QR_ROWS-1:0] first_rows;
+  col_meta_t                  first_meta;
 
   // OUTPUT BUFFER
-  logic                                    rec_valid;
-  qr_rec_t                                 rec;
-  logic        [                  SEQ_W:0] buf_wr_ptr_r;
-  logic        [                  SEQ_W:0] buf_rd_ptr_r;
-  logic                                    buf_read;
-  logic                                    buf_pending_r;
-  stored_rec_t                             buf_word;
-  logic                                    head_valid_r;
-  qr_rec_t                                 head_r;
+  logic                       rec_valid;
+  qr_rec_t                    rec;
+  logic        [     SEQ_W:0] buf_wr_ptr_r;
+  logic        [     SEQ_W:0] buf_rd_ptr_r;
+  logic                       buf_read;
+  logic                       buf_pending_r;
+  stored_rec_t                buf_word;
+  logic                       head_valid_r;
+  qr_rec_t                    head_r;
 
   // ADMISSION
   // Credits cover every group from its acceptance until tbr_rot takes it, so
   // the pipeline never has to stop, and the ready leaves a flop.
-  assign o_grp_ready = i_rst_n && ready_r;
-  assign accept      = i_grp_valid && o_grp_ready;
-  assign pop         = o_qr_valid && i_qr_ready;
-  assign gap_nxt     = accept ? 3'(GROUP_CYCLES - 1) : (gap_r != '0) ? gap_r - 1'b1 : '0;
+  assign o_grp_ready     = i_rst_n && ready_r;
+  assign accept          = i_grp_valid && o_grp_ready;
+  assign pop             = o_qr_valid && i_qr_ready;
+  assign gap_nxt         = accept ? 3'(GROUP_CYCLES - 1) : (gap_r != '0) ? gap_r - 1'b1 : '0;
   assign outstanding_nxt = outstanding_r + (SEQ_W + 1)'(accept) - (SEQ_W + 1)'(pop);
 
   always_ff @(posedge i_clk) begin
@@ -171,7 +170,10 @@ module tbr_qr
   for (genvar step = 0; step < MAX_LAYERS; step++) begin : g_step
     localparam int ROWS = QR_ROWS - step;
 
-    cplx_entry_t [ROWS-2:0]            rows;
+    // Only the side values of the last step leave it, its rows are spent.
+    /* verilator lint_off UNUSEDSIGNAL */
+    cplx_entry_t [             ROWS-2:0] rows;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic        [tag_width(step+1)-1:0] tag;
 
     if (step == 0) begin : g_first

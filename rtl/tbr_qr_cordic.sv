@@ -3,21 +3,21 @@ module tbr_qr_cordic
   import tbr_pkg::*;
   import tbr_qr_pkg::*;
 #(
-    parameter int           ROWS   = 8,      // live rows of the step
-    parameter int           LEVEL  = 0,      // 0 phase level, 1 to 3 real levels
-    parameter int           ITER   = 0,      // micro-rotation index
-    parameter bit           PREROT = 1'b0,
-    parameter int           IN_W   = 25,
-    parameter int           OUT_W  = 26,
-    parameter logic [7:0]   KEEP   = '1      // rows whose result is used later
+    parameter int         ROWS   = 8,     // live rows of the step
+    parameter int         LEVEL  = 0,     // 0 phase level, 1 to 3 real levels
+    parameter int         ITER   = 0,     // micro-rotation index
+    parameter bit         PREROT = 1'b0,
+    parameter int         IN_W   = 25,
+    parameter int         OUT_W  = 26,
+    parameter logic [7:0] KEEP   = '1     // rows whose result is used later
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_valid,
-    input  logic                                i_first,  // pivot column, sets the directions
-    input  logic [ROWS-1:0][1:0][ IN_W-1:0] i_data,    // row, then real and imaginary part
-    output logic                                o_valid,
-    output logic                                o_first,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_valid,
+    input  logic                            i_first,  // pivot column, sets the directions
+    input  logic [ROWS-1:0][1:0][ IN_W-1:0] i_data,   // row, then real and imaginary part
+    output logic                            o_valid,
+    output logic                            o_first,
     output logic [ROWS-1:0][1:0][OUT_W-1:0] o_data
 );
 
@@ -43,8 +43,11 @@ module tbr_qr_cordic
   logic  [ROWS-1:0]      dir_now;
   logic  [ROWS-1:0]      dir_r;
   logic  [ROWS-1:0]      dir;
+  // The rows that KEEP drops are computed here but never registered.
+  /* verilator lint_off UNUSEDSIGNAL */
   wide_t [ROWS-1:0]      re_nxt;
   wide_t [ROWS-1:0]      im_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int row = 0; row < ROWS; row++) begin
@@ -110,14 +113,14 @@ module tbr_qr_cordic
         end
       end else if (is_upper(row)) begin
         if (dir[row]) begin
-          re_nxt[row]                = re[row] + (re[(row+STRIDE)%ROWS] >>> ITER);
+          re_nxt[row]               = re[row] + (re[(row+STRIDE)%ROWS] >>> ITER);
           re_nxt[(row+STRIDE)%ROWS] = re[(row+STRIDE)%ROWS] - (re[row] >>> ITER);
-          im_nxt[row]                = im[row] + (im[(row+STRIDE)%ROWS] >>> ITER);
+          im_nxt[row]               = im[row] + (im[(row+STRIDE)%ROWS] >>> ITER);
           im_nxt[(row+STRIDE)%ROWS] = im[(row+STRIDE)%ROWS] - (im[row] >>> ITER);
         end else begin
-          re_nxt[row]                = re[row] - (re[(row+STRIDE)%ROWS] >>> ITER);
+          re_nxt[row]               = re[row] - (re[(row+STRIDE)%ROWS] >>> ITER);
           re_nxt[(row+STRIDE)%ROWS] = re[(row+STRIDE)%ROWS] + (re[row] >>> ITER);
-          im_nxt[row]                = im[row] - (im[(row+STRIDE)%ROWS] >>> ITER);
+          im_nxt[row]               = im[row] - (im[(row+STRIDE)%ROWS] >>> ITER);
           im_nxt[(row+STRIDE)%ROWS] = im[(row+STRIDE)%ROWS] + (im[row] >>> ITER);
         end
       end else if (!is_lower(row) && ITER < FACTORS) begin

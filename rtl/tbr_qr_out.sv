@@ -5,18 +5,18 @@ module tbr_qr_out
 #(
     localparam int TAG_W = tag_width(MAX_LAYERS)
 ) (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  logic     i_valid,
-    input  logic     i_first,
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_valid,
+    input  logic                 i_first,
     // The scale of a column and its pivot flags are spent by now.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [TAG_W-1:0] i_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  qr_side_t i_side,      // read the cycle after o_side_read
-    output logic     o_side_read,
-    output logic     o_valid,
-    output qr_rec_t  o_qr
+    input  qr_side_t             i_side,       // read the cycle after o_side_read
+    output logic                 o_side_read,
+    output logic                 o_valid,
+    output qr_rec_t              o_qr
 );
 
   localparam int PROD_W = 32;
@@ -50,7 +50,10 @@ module tbr_qr_out
   cplx16_t    [   QR_COLS-1:0][ MAX_LAYERS-1:0] side_r;
   logic       [MAX_LAYERS-1:0][LAYER_IDX_W-1:0] pos_r;
   logic       [     COL_W-1:0]                  slot;
+  // Only the column index and the sorted position are needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
   col_meta_t                                    in_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SORTED VALUES
   logic                                         sort_valid_r;
@@ -345,8 +348,7 @@ module tbr_qr_out
   a_first_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first |-> i_valid);
   a_group_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !i_first |-> slot_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_first |-> slot_r != '0);
   a_perm_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sort_valid_r |-> $countones(
       perm_decode(perm_r)

@@ -3,19 +3,19 @@ module tbr_qr_scale
   import tbr_pkg::*;
   import tbr_qr_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  logic     i_start,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_start,
     // Only tbr_irc uses the covariance, so it is ignored here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  grp_rec_t i_grp,
+    input  grp_rec_t                  i_grp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic     o_side_valid,
-    output qr_side_t o_side,
-    output logic     o_valid,
-    output logic     o_first,
+    output logic                      o_side_valid,
+    output qr_side_t                  o_side,
+    output logic                      o_valid,
+    output logic                      o_first,
     output cplx_entry_t [QR_ROWS-1:0] o_rows,
-    output col_meta_t o_meta
+    output col_meta_t                 o_meta
 );
 
   localparam int PROD_W = 32;
@@ -39,81 +39,81 @@ module tbr_qr_scale
   } cplx_prod_t;
 
   // NOISE LEVEL PIPELINE
-  logic                                        valid_0_r;
-  grp_keep_t                                   keep_0_r;
-  logic       [  SIGMA2_W-1:0]                 sigma2_0_r;
-  logic                                        valid_1_r;
-  grp_keep_t                                   keep_1_r;
-  logic       [MAX_LAYERS-1:0][  SAMPLE_W-1:0] hmag_1_r;
-  logic       [  SIGMA2_W-1:0]                 sigma2_1_r;
-  logic       [ G_SHIFT_W-1:0]                 shift_1_r;
-  logic                                        valid_2_r;
-  grp_keep_t                                   keep_2_r;
-  logic       [ G_SHIFT_W-1:0]                 shift_2_r;
-  logic       [       T_W-1:0]                 rsqrt_2_r;
-  logic       [MAX_LAYERS-1:0][           4:0] hbits_2_r;
-  logic                                        valid_3_r;
+  logic                                         valid_0_r;
+  grp_keep_t                                    keep_0_r;
+  logic        [  SIGMA2_W-1:0]                 sigma2_0_r;
+  logic                                         valid_1_r;
+  grp_keep_t                                    keep_1_r;
+  logic        [MAX_LAYERS-1:0][  SAMPLE_W-1:0] hmag_1_r;
+  logic        [  SIGMA2_W-1:0]                 sigma2_1_r;
+  logic        [ G_SHIFT_W-1:0]                 shift_1_r;
+  logic                                         valid_2_r;
+  grp_keep_t                                    keep_2_r;
+  logic        [ G_SHIFT_W-1:0]                 shift_2_r;
+  logic        [       T_W-1:0]                 rsqrt_2_r;
+  logic        [MAX_LAYERS-1:0][           4:0] hbits_2_r;
+  logic                                         valid_3_r;
   // The group id has left with the sideband by this stage.
   /* verilator lint_off UNUSEDSIGNAL */
-  grp_keep_t                                   keep_3_r;
+  grp_keep_t                                    keep_3_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [ G_SHIFT_W-1:0]                 shift_3_r;
-  logic       [       T_W-1:0]                 rsqrt_3_r;
-  logic       [          31:0]                 scale_3_r;
-  logic       [MAX_LAYERS-1:0][           4:0] hbits_3_r;
-  logic                                        valid_4_r;
-  logic       [  SAMPLE_W-1:0]                 scale_4_r;
-  logic       [MAX_LAYERS-1:0][           4:0] hbits_4_r;
-  logic       [ G_SHIFT_W-1:0]                 shift_4_r;
-  logic       [       T_W-1:0]                 rsqrt_4_r;
-  cplx16_t    [    MAX_RX-1:0][MAX_LAYERS-1:0] h_4_r;
-  shape_t                                      shape_4_r;
-  logic       [MAX_LAYERS-1:0][  SAMPLE_W-1:0] hmag;
-  logic       [MAX_LAYERS-1:0][           3:0] data_shift;
+  logic        [ G_SHIFT_W-1:0]                 shift_3_r;
+  logic        [       T_W-1:0]                 rsqrt_3_r;
+  logic        [          31:0]                 scale_3_r;
+  logic        [MAX_LAYERS-1:0][           4:0] hbits_3_r;
+  logic                                         valid_4_r;
+  logic        [  SAMPLE_W-1:0]                 scale_4_r;
+  logic        [MAX_LAYERS-1:0][           4:0] hbits_4_r;
+  logic        [ G_SHIFT_W-1:0]                 shift_4_r;
+  logic        [       T_W-1:0]                 rsqrt_4_r;
+  cplx16_t     [    MAX_RX-1:0][MAX_LAYERS-1:0] h_4_r;
+  shape_t                                       shape_4_r;
+  logic        [MAX_LAYERS-1:0][  SAMPLE_W-1:0] hmag;
+  logic        [MAX_LAYERS-1:0][           3:0] data_shift;
 
-  logic       [  SIGMA2_W-1:0]                 sigma2_floor;
-  logic       [           5:0]                 lead_zeros;
+  logic        [  SIGMA2_W-1:0]                 sigma2_floor;
+  logic        [           5:0]                 lead_zeros;
   // Only the table index and the rounded scale are taken from these.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [  SIGMA2_W-1:0]                 sigma2_norm;
-  logic       [          32:0]                 scale_round;
+  logic        [  SIGMA2_W-1:0]                 sigma2_norm;
+  logic        [          32:0]                 scale_round;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [       T_W-1:0]                 rsqrt_value;
+  logic        [       T_W-1:0]                 rsqrt_value;
 
   // COLUMN GENERATOR STATE
-  logic                                        gen_active_r;
-  logic       [GEN_SLOT_W-1:0]                 gen_slot_r;
-  cplx16_t    [    MAX_RX-1:0][MAX_LAYERS-1:0] gen_h_r;
-  shape_t                                      gen_shape_r;
-  logic       [ G_SHIFT_W-1:0]                 gen_shift_r;
-  logic       [       T_W-1:0]                 gen_rsqrt_r;
-  logic       [          15:0]                 gen_scale_r;
-  logic                                        gen_start;
-  logic                                        gen_last;
+  logic                                         gen_active_r;
+  logic        [GEN_SLOT_W-1:0]                 gen_slot_r;
+  cplx16_t     [    MAX_RX-1:0][MAX_LAYERS-1:0] gen_h_r;
+  shape_t                                       gen_shape_r;
+  logic        [ G_SHIFT_W-1:0]                 gen_shift_r;
+  logic        [       T_W-1:0]                 gen_rsqrt_r;
+  logic        [          15:0]                 gen_scale_r;
+  logic                                         gen_start;
+  logic                                         gen_last;
 
   // PRODUCT STAGE
-  logic                                        prod_valid_r;
-  logic       [GEN_SLOT_W-1:0]                 prod_slot_r;
-  cplx_prod_t [    MAX_RX-1:0]                 prod_r;
-  shape_t                                      prod_shape_r;
-  logic       [ G_SHIFT_W-1:0]                 prod_shift_r;
-  logic       [       T_W-1:0]                 prod_rsqrt_r;
-  logic       [MAX_LAYERS-1:0]                 col_h;
+  logic                                         prod_valid_r;
+  logic        [GEN_SLOT_W-1:0]                 prod_slot_r;
+  cplx_prod_t  [    MAX_RX-1:0]                 prod_r;
+  shape_t                                       prod_shape_r;
+  logic        [ G_SHIFT_W-1:0]                 prod_shift_r;
+  logic        [       T_W-1:0]                 prod_rsqrt_r;
+  logic        [MAX_LAYERS-1:0]                 col_h;
 
-  logic       [MAX_LAYERS-1:0][           3:0] gen_data_shift_r;
-  logic       [           3:0]                 prod_data_shift_r;
+  logic        [MAX_LAYERS-1:0][           3:0] gen_data_shift_r;
+  logic        [           3:0]                 prod_data_shift_r;
 
   // ROUNDING STAGE
-  logic                                        round_valid_r;
-  logic       [GEN_SLOT_W-1:0]                 round_slot_r;
-  cplx_prod_t [    MAX_RX-1:0]                 round_r;
-  shape_t                                      round_shape_r;
-  logic       [       T_W-1:0]                 round_rsqrt_r;
-  logic       [           3:0]                 round_data_shift_r;
-  cplx_prod_t [    MAX_RX-1:0]                 round_nxt;
+  logic                                         round_valid_r;
+  logic        [GEN_SLOT_W-1:0]                 round_slot_r;
+  cplx_prod_t  [    MAX_RX-1:0]                 round_r;
+  shape_t                                       round_shape_r;
+  logic        [       T_W-1:0]                 round_rsqrt_r;
+  logic        [           3:0]                 round_data_shift_r;
+  cplx_prod_t  [    MAX_RX-1:0]                 round_nxt;
 
-  cplx_entry_t [QR_ROWS-1:0]                   rows_nxt;
-  col_meta_t                                   meta_nxt;
+  cplx_entry_t [   QR_ROWS-1:0]                 rows_nxt;
+  col_meta_t                                    meta_nxt;
 
   function automatic logic [5:0] count_lead_zeros(input logic [31:0] value);
     logic [5:0] count;
@@ -349,10 +349,10 @@ module tbr_qr_scale
   always_comb begin
     logic [LAYER_W-1:0] layers;
     logic [RX_W-1:0]    rx_count;
-    layers          = round_shape_r.layers;
-    rx_count        = round_shape_r.rx;
-    rows_nxt        = '0;
-    meta_nxt        = '0;
+    layers      = round_shape_r.layers;
+    rx_count    = round_shape_r.rx;
+    rows_nxt    = '0;
+    meta_nxt    = '0;
     meta_nxt.id = round_slot_r;
     if (round_slot_r < GEN_SLOT_W'(MAX_LAYERS)) begin
       meta_nxt.scale  = round_data_shift_r;
@@ -366,8 +366,7 @@ module tbr_qr_scale
         end
         for (int layer = 0; layer < MAX_LAYERS; layer++) begin
           if (round_slot_r == GEN_SLOT_W'(layer)) begin
-            rows_nxt[MAX_RX+layer].re = ENTRY_W'(qam_mc(round_shape_r.qam)) <<<
-                round_data_shift_r;
+            rows_nxt[MAX_RX+layer].re = ENTRY_W'(qam_mc(round_shape_r.qam)) <<< round_data_shift_r;
           end
         end
       end
@@ -398,8 +397,7 @@ module tbr_qr_scale
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_start_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gen_start |-> !gen_active_r || gen_last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_start |-> !gen_active_r || gen_last);
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_1_r |-> shift_1_r <= G_SHIFT_W'(13));

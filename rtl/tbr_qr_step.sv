@@ -3,21 +3,21 @@ module tbr_qr_step
   import tbr_pkg::*;
   import tbr_qr_pkg::*;
 #(
-    parameter  int STEP     = 0,
-    localparam int ROWS     = QR_ROWS - STEP,      // live rows of this step
+    parameter  int STEP      = 0,
+    localparam int ROWS      = QR_ROWS - STEP,      // live rows of this step
     localparam int TAG_IN_W  = tag_width(STEP),
     localparam int TAG_OUT_W = tag_width(STEP + 1)
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_valid,
-    input  logic                           i_first,
-    input  cplx_entry_t [    ROWS-1:0]     i_rows,
-    input  logic        [TAG_IN_W-1:0]     i_tag,
-    output logic                           o_valid,
-    output logic                           o_first,
-    output cplx_entry_t [    ROWS-2:0]     o_rows,
-    output logic        [TAG_OUT_W-1:0]    o_tag
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    input  logic                        i_first,
+    input  cplx_entry_t [     ROWS-1:0] i_rows,
+    input  logic        [ TAG_IN_W-1:0] i_tag,
+    output logic                        o_valid,
+    output logic                        o_first,
+    output cplx_entry_t [     ROWS-2:0] o_rows,
+    output logic        [TAG_OUT_W-1:0] o_tag
 );
 
   localparam bit LAST = (STEP == MAX_LAYERS - 1);
@@ -96,46 +96,55 @@ module tbr_qr_step
   localparam logic [7:0] NORM_KEEP = level_rows(4);
 
   // WRITE SIDE
-  logic        [     BANK_W-1:0]                                       wr_bank_r;
-  logic        [     BANK_W-1:0]                                       wr_bank;
-  logic        [ RAM_ADDR_W-1:0]                                       wr_addr;
-  col_meta_t                                                           in_meta;
+  logic        [     BANK_W-1:0]                          wr_bank_r;
+  logic        [     BANK_W-1:0]                          wr_bank;
+  logic        [ RAM_ADDR_W-1:0]                          wr_addr;
+  // The sorted position is set by this step and read by the output stage only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  col_meta_t                                              in_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PIVOT CHOICE
-  logic        [TOKEN_DELAY-1:0]                                       token_valid_r;
-  logic        [TOKEN_DELAY-1:0][       BANK_W-1:0]                    token_bank_r;
-  logic                                                                sel_valid_r;
-  logic        [     BANK_W-1:0]                                       sel_bank_r;
-  logic        [      COL_W-1:0]                                       sel_pivot_r;
+  logic        [TOKEN_DELAY-1:0]                          token_valid_r;
+  logic        [TOKEN_DELAY-1:0][BANK_W-1:0]              token_bank_r;
+  logic                                                   sel_valid_r;
+  logic        [     BANK_W-1:0]                          sel_bank_r;
+  logic        [      COL_W-1:0]                          sel_pivot_r;
 
   // READ SEQUENCER
-  logic                                                                seq_active_r;
-  logic        [      COL_W-1:0]                                       seq_slot_r;
-  logic        [      COL_W-1:0]                                       seq_pivot_r;
-  logic        [     BANK_W-1:0]                                       seq_bank_r;
-  logic                                                                rd_en;
-  logic        [      COL_W-1:0]                                       rd_slot;
-  logic        [      COL_W-1:0]                                       rd_pivot;
-  logic        [     BANK_W-1:0]                                       rd_bank;
-  logic        [      COL_W-1:0]                                       rd_col;
-  logic                                                                rd_valid_r;
-  logic                                                                rd_first_r;
-  logic        [     WORD_W-1:0]                                       rd_word;
-  cplx_entry_t [       ROWS-1:0]                                       rd_rows;
-  logic        [   TAG_IN_W-1:0]                                       rd_tag;
-  logic        [   TAG_IN_W-1:0]                                       array_tag;
-  logic        [ROWS-1:0][1:0][ENTRY_W-1:0]                            array_in;
+  logic                                                   seq_active_r;
+  logic        [      COL_W-1:0]                          seq_slot_r;
+  logic        [      COL_W-1:0]                          seq_pivot_r;
+  logic        [     BANK_W-1:0]                          seq_bank_r;
+  logic                                                   rd_en;
+  logic        [      COL_W-1:0]                          rd_slot;
+  logic        [      COL_W-1:0]                          rd_pivot;
+  logic        [     BANK_W-1:0]                          rd_bank;
+  logic        [      COL_W-1:0]                          rd_col;
+  logic                                                   rd_valid_r;
+  logic                                                   rd_first_r;
+  logic        [     WORD_W-1:0]                          rd_word;
+  cplx_entry_t [       ROWS-1:0]                          rd_rows;
+  logic        [   TAG_IN_W-1:0]                          rd_tag;
+  logic        [   TAG_IN_W-1:0]                          array_tag;
+  logic        [       ROWS-1:0][       1:0][ENTRY_W-1:0] array_in;
 
   // TAG DELAY LINE
-  logic        [ TAG_ADDR_W-1:0]                                       tag_ptr_r;
-  logic        [   TAG_IN_W-1:0]                                       norm_tag;
-  col_meta_t                                                           norm_meta;
+  logic        [ TAG_ADDR_W-1:0]                          tag_ptr_r;
+  logic        [   TAG_IN_W-1:0]                          norm_tag;
+  // Only the scale of the tag is needed to round the side value.
+  /* verilator lint_off UNUSEDSIGNAL */
+  col_meta_t                                              norm_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // RENORMALIZATION AND RETIREMENT
-  logic                                                                norm_valid_r;
-  logic                                                                norm_first_r;
-  cplx_entry_t [       ROWS-1:0]                                       norm_r;
-  logic        [     SIDE_W-1:0]                                       side_nxt;
+  logic                                                   norm_valid_r;
+  logic                                                   norm_first_r;
+  // The last step uses row 0 only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cplx_entry_t [       ROWS-1:0]                          norm_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [     SIDE_W-1:0]                          side_nxt;
 
   // WRITE SIDE
   assign in_meta = col_meta_t'(i_tag[META_W-1:0]);
@@ -199,27 +208,27 @@ module tbr_qr_step
       sel_pivot_r <= pivot_nxt;
     end
   end else begin : g_keys
-    logic                                                 sq_valid_r;
-    key_tag_t                                             sq_tag_r;
-    logic     [   SQUARES-1:0][     SQUARE_W-1:0]         sq_r;
-    key_tag_t                                             sum8_tag_r;
-    logic     [           7:0][        KEY_W-1:0]         sum8_r;
-    key_tag_t                                             sum4_tag_r;
-    logic     [           3:0][        KEY_W-1:0]         sum4_r;
-    key_tag_t                                             sum2_tag_r;
-    logic     [           1:0][        KEY_W-1:0]         sum2_r;
-    logic     [           2:0]                            sum_valid_r;
-    logic                                                 key_valid_r;
-    key_tag_t                                             key_tag_r;
-    logic     [     KEY_W-1:0]                            key_r;
-    logic     [     BANKS-1:0][   MAX_LAYERS-1:0][ALIGNED_KEY_W-1:0] key_store_r;
-    logic     [     BANKS-1:0][   MAX_LAYERS-1:0]         cand_store_r;
-    logic                                                 pair_valid_r;
-    logic     [    BANK_W-1:0]                            pair_bank_r;
-    logic     [     PAIRS-1:0]                            pair_cand_r;
-    logic     [     PAIRS-1:0][ALIGNED_KEY_W-1:0]         pair_key_r;
-    logic     [     PAIRS-1:0][        COL_W-1:0]         pair_idx_r;
-    logic     [     COL_W-1:0]                            sel_pivot_nxt;
+    logic                                                         sq_valid_r;
+    key_tag_t                                                     sq_tag_r;
+    logic     [SQUARES-1:0][     SQUARE_W-1:0]                    sq_r;
+    key_tag_t                                                     sum8_tag_r;
+    logic     [        7:0][        KEY_W-1:0]                    sum8_r;
+    key_tag_t                                                     sum4_tag_r;
+    logic     [        3:0][        KEY_W-1:0]                    sum4_r;
+    key_tag_t                                                     sum2_tag_r;
+    logic     [        1:0][        KEY_W-1:0]                    sum2_r;
+    logic     [        2:0]                                       sum_valid_r;
+    logic                                                         key_valid_r;
+    key_tag_t                                                     key_tag_r;
+    logic     [  KEY_W-1:0]                                       key_r;
+    logic     [  BANKS-1:0][   MAX_LAYERS-1:0][ALIGNED_KEY_W-1:0] key_store_r;
+    logic     [  BANKS-1:0][   MAX_LAYERS-1:0]                    cand_store_r;
+    logic                                                         pair_valid_r;
+    logic     [ BANK_W-1:0]                                       pair_bank_r;
+    logic     [  PAIRS-1:0]                                       pair_cand_r;
+    logic     [  PAIRS-1:0][ALIGNED_KEY_W-1:0]                    pair_key_r;
+    logic     [  PAIRS-1:0][        COL_W-1:0]                    pair_idx_r;
+    logic     [  COL_W-1:0]                                       sel_pivot_nxt;
 
     // Each key is summed in its column's own scale and aligned to the common
     // scale only when it is stored.
@@ -255,7 +264,7 @@ module tbr_qr_step
       sq_tag_r.candidate <= (in_meta.id < COL_W'(MAX_LAYERS)) && !in_meta.done;
       sq_tag_r.unused    <= in_meta.unused;
       sq_tag_r.scale     <= in_meta.scale;
-      sq_r <= '0;
+      sq_r               <= '0;
       for (int row = 0; row < ROWS; row++) begin
         sq_r[2*row]   <= square(key_operand(i_rows[row].re));
         sq_r[2*row+1] <= square(key_operand(i_rows[row].im));
@@ -421,7 +430,10 @@ module tbr_qr_step
 
     logic                            valid;
     logic                            first;
+    // Rows that no longer reach row 0 of the last step are left unused.
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [ROWS-1:0][1:0][OUT_W-1:0] data;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     if (stage == 0) begin : g_input
       tbr_qr_cordic #(
@@ -559,8 +571,7 @@ module tbr_qr_step
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_bank_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && rd_en |-> wr_bank != rd_bank);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && rd_en |-> wr_bank != rd_bank);
   a_group_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sel_valid_r |-> !seq_active_r || seq_slot_r == COL_W'(QR_COLS - 1));

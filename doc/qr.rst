@@ -61,7 +61,9 @@ entries hold the groups in flight (the latency over 8, about 38) and still
 let tbr_rot hold back about 25 records before admission stops.
 
 The latency from the cycle a group is taken to the cycle its record is first
-offered, with an empty output buffer, is at most 320 cycles in both builds.
+offered, with an empty output buffer, is 309 cycles in the large build and
+161 cycles in the small build (``make test-qr``), inside the unit's budget of
+320 cycles.
 
 tbr_rot rotates one RE every 2 cycles in the large build (0.5 RE a cycle) and
 one every cycle in the small build, using 8 complex multiply-accumulates a

@@ -12,6 +12,7 @@ module tbr_qr_tb;
   localparam int SMALL = 0;
 `endif
   localparam int LATENCY_LIMIT = 320;
+  localparam int LATENCY = (SMALL != 0) ? 161 : 309;  // with an empty output buffer
   // R and G are checked in the C reference against tolerances that grow with
   // the conditioning of the rows up to the one checked.
 
@@ -675,6 +676,10 @@ module tbr_qr_tb;
              latency_min, latency_max, gap_min, gap_max, rate_groups);
     if (latency_max > LATENCY_LIMIT) begin
       $display("ERROR: latency %0d above %0d", latency_max, LATENCY_LIMIT);
+      errors++;
+    end
+    if (latency_min != LATENCY || latency_max != LATENCY) begin
+      $display("ERROR: latency not %0d cycles with an empty output buffer", LATENCY);
       errors++;
     end
     $display("lattice REs at full rate: %0d in %0d cycles", rate_res, rate_last - rate_first + 1);

@@ -525,11 +525,13 @@ module tbr_qr_tb;
 
   re_rec_t held_res[$];
   int      full_outstanding = 0;
+  int      tiny_groups = 0;
 
   initial begin
     int n;
     if ($value$plusargs("seed=%d", n)) seed = 32'(n);
     if ($value$plusargs("rate_groups=%d", n)) rate_point_groups = n;
+    if ($value$plusargs("tiny_groups=%d", n)) tiny_groups = n;
     if (seed == 0) seed = 1;  // the generator sticks at zero
     repeat (4) @(posedge clk);
     in_reset_phase = 1'b0;
@@ -636,6 +638,14 @@ module tbr_qr_tb;
     drain(40000);
     stall_phase = 1'b0;
 
+    // Optional run of tiny full-size groups at the largest QAM, whose G sits
+    // closest to its tolerance (+tiny_groups=N)
+    /* verilator unroll_disable */
+    for (int i = 0; i < tiny_groups; i++) begin
+      add_group(make_group(KIND_TINY, MAX_LAYERS, MAX_RX, MAX_QAM_BITS), 1, 0);
+    end
+    drain(40000 + 16 * tiny_groups);
+
     $display("decompositions %0d, lattice REs %0d, accuracy checked %0d (skipped %0d clipped)",
              checked, re_checked, accuracy_checked, accuracy_skipped);
     $display("column order differs from the float QR in %0d groups (clear-cut groups %0d)",
@@ -706,6 +716,7 @@ module tbr_qr_tb;
     int limit;
     limit = 2000000;
     if ($value$plusargs("rate_groups=%d", n)) limit += 16 * RATE_POINTS * n;
+    if ($value$plusargs("tiny_groups=%d", n)) limit += 16 * n;
     repeat (limit) @(posedge clk);
     $display("ERROR: timeout");
     $display("TEST FAILED");

@@ -432,9 +432,10 @@ tbr_qr
   soon as its pivot column is written.
 * Each micro-rotation stage is a ``tbr_qr_cordic`` with the rows, pairs and
   width of its level. It latches the pivot's directions as the pivot passes,
-  and the columns behind it use them. A rotating row and a row that sits out
-  spend one add per part and stage. In the last step the rows that no longer
-  reach row 0 are dropped after their last use.
+  and the columns behind it use them. A rotating row spends one add per part
+  in every stage, and a row that sits out spends one in each of the first
+  four stages of the level. In the last step the rows that no longer reach
+  row 0 are dropped after their last use.
 * A column's tag (index, scale, pivot flags and the side values of the steps
   before) is read by no stage of the array. It waits in a delay line on
   ``tbr_ram_1r1w`` beside the array and rejoins the rows at the side value

@@ -120,7 +120,7 @@ Unit      Cells    Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Interna
 tbr_cmd   9019     1589    0       236.5     399.3     38.4     -6.5     1982.5       pass
 tbr_ing   32208    5603    0       982.1     1316.9    37.8     -6.8     1795.7       pass
 tbr_irc   1093701  54108   22      556.9     1204.9    0.0      -6.8     1188.7       pass
-tbr_qr    3015578  159477  40      -94.2     895.2     47.7     -2.0     235.5        fail
+tbr_qr    1491442  98637   48      1367.2    1487.8    32.6     -6.4     1517.4       pass
 tbr_rot   100066   13986   8       1091.6    1438.1    0.0      0.0      1091.6       pass
 tbr_disp  37391    6230    14      114.8     336.6     0.0      -6.4     1357.1       pass
 tbr_srch  149726   29849   0       229.4     391.1     64.9     5.5      1072.6       pass
@@ -128,9 +128,11 @@ tbr_llr   262302   19367   0       633.8     1150.3    37.8     -6.8     1224.8 
 tbr_egr   24538    3452    12      301.9     425.9     0.0      -6.4     1383.9       pass
 ========  =======  ======  ======  ========  ========  =======  =======  ===========  ============
 
-The tbr_irc, tbr_qr and tbr_llr rows come from the netlists of the
-``make synth`` run below, timed by ``make synth-unit`` in the same folder.
-tbr_irc and tbr_qr are mapped with the area script there. The other rows
+The tbr_irc and tbr_llr rows come from the netlists of the ``make synth``
+run below, timed by ``make synth-unit`` in the same folder, and tbr_irc is
+mapped with the area script there. The tbr_qr row comes from its own
+``make synth-unit`` run on the reworked unit, also with the area script. The
+other rows
 come from an earlier ``make synth-units`` run on RTL that is the same for
 those units. The tbr_srch row is the retimed engine under the unit
 settings. The search note gives its figures
@@ -149,19 +151,50 @@ figures are before placement, where no hold repair has run.
   557 ps. Its worst register to register path, from the read pointer of the
   RE wait buffer into the product registers of the RE apply, holds 1,189 ps.
   The wait buffer sits on four fakeregfile macros.
-- tbr_qr fails by 94 ps at the slow corner, from the count of its output
-  FIFO to ``o_grp_ready``. The whole pipeline advances only while that FIFO
-  has room, so one compare on the count enables all 159,477 flops and also
-  gates ``o_grp_ready``, which carries the 40% output budget. The same net
-  sets the worst register to register path (+236 ps, into the step
-  sequencer). The room flag is to be registered a cycle ahead, with one more
-  FIFO entry to cover the late stall, and ``o_grp_ready`` is to leave a flop.
-  This is the first complete synthesis of tbr_qr, and the change has not
-  been made.
+- tbr_qr used to fail by 94 ps at the slow corner, from the count of its
+  output FIFO to ``o_grp_ready``, because one compare on that count enabled
+  all 159,477 flops and also gated the ready. Its pipeline now never stalls.
+  Groups are admitted by credit against a 64-entry output buffer, so no
+  datapath register has an enable and ``o_grp_ready`` leaves a flop. Its
+  worst path now runs from ``i_qr_ready`` into the read pointer of the
+  output buffer and holds 1,367 ps. The worst register to register path,
+  from a tag delay line macro into the step's output tag, holds 1,517 ps.
 - The smallest passing margin is in tbr_disp, 115 ps from ``i_epoch`` to
   ``o_search``, a path that is combinational through the unit and therefore
   also carries both port budgets. Since tbr_ing registers its descriptor
   pop, its worst path starts at ``i_abort`` and holds 982 ps.
+
+The rework of tbr_qr rotates only the row pairs each pivot needs, keeps
+only the live rows of each step, sizes each level to its range, and moves
+the column tags and the group sideband from flop pipelines into RAM delay
+lines. The table gives its area by part before and after. The figures after
+come from the hierarchical netlist of ``make synth-unit UNIT=tbr_qr``. Whole
+modules count by their role (the CORDIC stages, the scale and output
+stages, each RAM by its owner), and inside each step and the top every
+flop counts by its register and every gate by the register or RAM input it
+feeds. The version before was not mapped again, so its cells are known in
+total only. Its flops by part are counted in the RTL of that version
+elaborated by Yosys, which gives 157,323 of the 159,477 mapped flops.
+
+======================  ============  ============  ===========  ===========
+Part                    Cells before  Flops before  Cells after  Flops after
+======================  ============  ============  ===========  ===========
+CORDIC data path                      103,800       1,186,531    78,304
+Tags and side values                  29,074        4,195        565
+Keys and pivot choice                 8,068         107,216      5,615
+Reorder RAM                           52            262          52
+Scale                                 4,597         87,174       4,546
+Output                                11,732        105,454      9,507
+Other gates                                         658          0
+Total                   3,015,578     159,477       1,491,490    98,589
+======================  ============  ============  ===========  ===========
+
+The totals after are those of Yosys's own statistics (1,491,490 cells with
+the 48 macros, 186,513 um2), which the summary counts as 1,491,442 cells
+and 98,637 flops. The macros are 26 for the reorder RAMs, 6 for the tag
+delay lines, 2 for the sideband and 14 for the output buffer, against 40
+reorder RAM macros before. The CORDIC data path holds 80% of the cells, and
+its flops carry no enable now.
 
 The engine's worst path runs from ``i_epoch`` to ``o_load_ready``, which is
 combinational inside the engine. At the top it starts at the epoch register
@@ -170,11 +203,11 @@ whole-design figure. The engine's worst register to register path, inside
 the expansion, holds 1,073 ps at the slow corner.
 
 Yosys took 12 minutes for the engine and for tbr_rot, 24 minutes for
-tbr_llr, 57 minutes for tbr_irc and 2 hours 10 minutes for tbr_qr, and 2 to
+tbr_llr, 57 minutes for tbr_irc and 1 hour 15 minutes for tbr_qr, and 2 to
 5 minutes for each of the other units, on a machine shared with other jobs.
-tbr_qr is the long pole. It maps to about 3.0 million cells (345,612 um2),
-more than all other units together, and Yosys spent 1 hour 52 minutes of CPU time on
-it, 56 minutes of that in ABC. The slang front end gives each of its 228
+tbr_qr is the long pole. It maps to about 1.5 million cells (186,513 um2),
+down from 3.0 million (345,612 um2) before its rework, and Yosys spent
+55 minutes of CPU time on it, 26 minutes of that in ABC. The slang front end gives each of its 228
 CORDIC stage instances its own module, so ABC maps every stage apart,
 although the four steps hold the same 57 stages.
 

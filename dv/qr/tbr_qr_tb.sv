@@ -12,6 +12,7 @@ module tbr_qr_tb;
   localparam int SMALL = 0;
 `endif
   localparam int LATENCY_LIMIT = 320;
+  localparam int LATENCY = (SMALL != 0) ? 161 : 309;  // with an empty output buffer
   // R and G are checked in the C reference against tolerances that grow with
   // the conditioning of the rows up to the one checked.
 
@@ -442,6 +443,39 @@ module tbr_qr_tb;
     end
   end
 
+  // ADMISSION
+  // o_grp_ready follows from the cycles before alone: high when no group was
+  // taken in the previous 7 cycles and fewer than OUTPUT_ENTRIES groups are
+  // taken and not yet passed on. A reset drops every group, so the count and
+  // the spacing start afresh after it.
+  localparam int OUTPUT_ENTRIES = 64;
+  int outstanding = 0;
+  int outstanding_max = 0;
+  int since_taken = 8;
+  int admission_errors = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding = 0;
+      since_taken = 8;
+    end else begin
+      automatic bit want = since_taken >= 8 && outstanding < OUTPUT_ENTRIES;
+      if (grp_ready !== want) begin
+        admission_errors++;
+        if (admission_errors < 5) begin
+          $display("ERROR: o_grp_ready %b at cycle %0d, expected %b", grp_ready, cycle, want);
+          $display("  %0d groups outstanding, %0d cycles since one was taken", outstanding,
+                   since_taken);
+        end
+        errors++;
+      end
+      if (grp_valid && grp_ready) since_taken = 1;
+      else if (since_taken < 8) since_taken++;
+      outstanding += int'(grp_valid && grp_ready) - int'(qr_valid && qr_ready);
+      if (outstanding > outstanding_max) outstanding_max = outstanding;
+    end
+  end
+
   `include "tbr_source.svh"
 
   always @(posedge clk) begin
@@ -489,10 +523,15 @@ module tbr_qr_tb;
     end
   endtask
 
+  re_rec_t held_res[$];
+  int      full_outstanding = 0;
+  int      tiny_groups = 0;
+
   initial begin
     int n;
     if ($value$plusargs("seed=%d", n)) seed = 32'(n);
     if ($value$plusargs("rate_groups=%d", n)) rate_point_groups = n;
+    if ($value$plusargs("tiny_groups=%d", n)) tiny_groups = n;
     if (seed == 0) seed = 1;  // the generator sticks at zero
     repeat (4) @(posedge clk);
     in_reset_phase = 1'b0;
@@ -582,6 +621,31 @@ module tbr_qr_tb;
     end
     drain(40000);
 
+    // Full output buffer: the REs are held back, so tbr_rot takes no more
+    // records and admission must stop at OUTPUT_ENTRIES groups outstanding.
+    // Records wait in the buffer here, so their latency is not measured.
+    stall_phase = 1'b1;
+    for (int i = 0; i < OUTPUT_ENTRIES + 16; i++) begin
+      automatic int layers = uniform(1, MAX_LAYERS);
+      add_group(make_group(
+                KIND_RANDOM, layers, uniform(layers > 2 ? layers : 2, MAX_RX), random_qam()), 2, 0);
+    end
+    held_res = re_queue;
+    re_queue.delete();
+    repeat (16 * OUTPUT_ENTRIES + 2 * LATENCY_LIMIT) @(posedge clk);
+    full_outstanding = outstanding;
+    re_queue = held_res;
+    drain(40000);
+    stall_phase = 1'b0;
+
+    // Optional run of tiny full-size groups at the largest QAM, whose G sits
+    // closest to its tolerance (+tiny_groups=N)
+    /* verilator unroll_disable */
+    for (int i = 0; i < tiny_groups; i++) begin
+      add_group(make_group(KIND_TINY, MAX_LAYERS, MAX_RX, MAX_QAM_BITS), 1, 0);
+    end
+    drain(40000 + 16 * tiny_groups);
+
     $display("decompositions %0d, lattice REs %0d, accuracy checked %0d (skipped %0d clipped)",
              checked, re_checked, accuracy_checked, accuracy_skipped);
     $display("column order differs from the float QR in %0d groups (clear-cut groups %0d)",
@@ -612,10 +676,20 @@ module tbr_qr_tb;
       $display("ERROR: fewer than 80%% of rank-2 groups flagged at 20 dB");
       errors++;
     end
+    $display("admission: %0d cycles off the rule, at most %0d groups outstanding (%0d with REs held)",
+             admission_errors, outstanding_max, full_outstanding);
+    if (outstanding_max != OUTPUT_ENTRIES || full_outstanding != OUTPUT_ENTRIES) begin
+      $display("ERROR: admission did not stop at exactly %0d groups outstanding", OUTPUT_ENTRIES);
+      errors++;
+    end
     $display("latency %0d to %0d cycles, group spacing %0d to %0d cycles over %0d groups",
              latency_min, latency_max, gap_min, gap_max, rate_groups);
     if (latency_max > LATENCY_LIMIT) begin
       $display("ERROR: latency %0d above %0d", latency_max, LATENCY_LIMIT);
+      errors++;
+    end
+    if (latency_min != LATENCY || latency_max != LATENCY) begin
+      $display("ERROR: latency not %0d cycles with an empty output buffer", LATENCY);
       errors++;
     end
     $display("lattice REs at full rate: %0d in %0d cycles", rate_res, rate_last - rate_first + 1);
@@ -642,6 +716,7 @@ module tbr_qr_tb;
     int limit;
     limit = 2000000;
     if ($value$plusargs("rate_groups=%d", n)) limit += 16 * RATE_POINTS * n;
+    if ($value$plusargs("tiny_groups=%d", n)) limit += 16 * n;
     repeat (limit) @(posedge clk);
     $display("ERROR: timeout");
     $display("TEST FAILED");

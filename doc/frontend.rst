@@ -255,3 +255,12 @@ records) is full, or while the RE buffer (8 records, written two a cycle and
 read one a cycle) could not take a further beat. At group 4 and 0.5 RE a
 cycle ``TREADY`` therefore stays high while tbr_irc takes one RE record a
 cycle. A beat accepted in cycle t can be offered as a record in cycle t + 2.
+
+A close-out stages one erased RE in every cycle in which the RE buffer has
+room, so it runs at the rate at which tbr_irc takes RE records. tbr_irc,
+tbr_rot and tbr_disp pass erased REs at one a cycle, so the buffer fills
+during a close-out only when the records back up from the pool of tbr_disp,
+which holds an RE while its carrier holds all 128 reorder slots. Erased REs
+behind that RE then wait in tbr_rot, tbr_irc and the RE buffer, together
+with any records of the other carrier queued behind them. The interface
+note bounds the resulting input stall.

@@ -289,6 +289,63 @@ one carrier never consumes a packet of the other.
 Every queued descriptor therefore produces exactly num_re output REs unless
 its carrier is aborted.
 
+Input stall after a close-out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The missing REs of a symbol that ends early, and the num_re REs of a
+descriptor closed out ahead of a match, are issued as erased REs one a
+cycle. ``TREADY`` is low while they are issued. One parser serves the whole
+stream, so the stall holds up the input of both carriers.
+
+After the parser an erased RE takes the same path as any other RE, one
+record a cycle, and it holds one of its carrier's 128 reorder slots until
+its zero bytes leave. The close-out therefore runs at one RE a cycle until
+the carrier holds every reorder slot and the erased REs waiting for one have
+filled its dispatch queue (96 REs in the large build, 48 in the small build)
+and the RE buffers ahead of it. From then on the parser issues an erased RE
+only as an RE of the same carrier leaves the block, so the carrier's output
+sets the pace. The output carries one erased RE a cycle when an RE has at
+most 32 LLR bytes, and 32 bytes a cycle otherwise.
+
+The stall starts in the cycle after the beat that ends the symbol (TLAST, a
+beat out of sequence or a header) and ends in the first cycle with
+``TREADY`` high. It lasts at most::
+
+   W + max(M, ceil(M * B / 32)) + R + N + S + H + 32 cycles
+
+with the terms below.
+
+=====  ===================================================================
+Term   Meaning
+=====  ===================================================================
+M      Erased REs issued in the stall, over every close-out it contains
+B      LLR bytes of one erased RE, layers x qam of its descriptor (the
+       largest, when the stall closes out more than one descriptor)
+W      Cycles from the start of the stall until every earlier RE of the
+       same carrier has left the block, or 0 if they left before. At the
+       target input rate with no output backpressure this is at most the
+       1,024-cycle latency target
+R      REs of the other carrier accepted before the stall that leave
+       during it
+N      Output beats of the other carrier accepted during the stall
+S      Cycles of the stall with the output ``TREADY`` low
+H      Queue entries popped by a header that waits behind the stall
+32     The path from a freed reorder slot back to the parser, and the
+       issue of the last erased RE
+=====  ===================================================================
+
+Because the parser issues at most one erased RE a cycle, the stall also
+lasts at least M cycles, for example 3,276 cycles for a descriptor closed
+out whole. With nothing of the carrier left in the block, no output
+backpressure and at most 32 bytes an RE, the bound reduces to
+M + R + N + H + 32 cycles.
+
+A close-out faster than one RE a cycle is not provided, because every unit
+from tbr_irc to tbr_egr moves one RE record a cycle and the dispatch queue and
+reorder buffers take one write a cycle, so it would need a second record lane
+or run-length erased records through five units and would only shorten the
+part of a close-out that fits in the reorder slots and the dispatch queue.
+
 Output stream
 -------------
 

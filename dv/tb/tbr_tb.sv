@@ -235,6 +235,31 @@ module tbr_tb;
   longint src_ready_low_cycles = 0;  // TREADY low while measuring
   bit src_measure = 1'b0;
   int hdr_seen[CARRIERS];
+  longint src_popped = 0;  // beats taken from the stimulus queue
+
+  // Close-out stalls. While closeout_watch is set, send marks the last beat
+  // of every truncated packet, and the monitor times the TREADY-low stretch
+  // that follows its acceptance.
+  typedef struct {
+    int carrier;
+    longint beat;  // stimulus queue index of the packet's last beat
+    int missing;
+    int re_bytes;
+    longint start;  // cycle the last beat was accepted
+    longint stall;
+    int ahead;  // REs of the carrier in output order up to the last beat
+    int other_in;  // REs of the other carrier by then
+    int other_beats;  // other carrier's beats during the stall
+    int sink_low;  // stall cycles with the output TREADY low
+  } closeout_s;
+  bit closeout_watch = 1'b0;
+  closeout_s closeout_armed[$];
+  closeout_s closeout_seen[$];
+  closeout_s closeout_now;
+  bit closeout_timing = 1'b0;
+  bit src_closes = 1'b0;  // the source beat ends an armed packet
+  int closeout_erased[CARRIERS];  // REs erased by the close-outs timed since reset
+  closeout_s src_closeout;
 
   // Sink
   int sink_rate = 100;
@@ -508,14 +533,13 @@ module tbr_tb;
         scoreboard_reset();
       end
       in_reset = 1'b1;
-      m_held   = 1'b0;
+      m_held = 1'b0;
+      closeout_timing = 1'b0;
+      foreach (closeout_erased[c]) closeout_erased[c] = 0;
       apb_wait = 0;
       tbr_dpi_model_clock(model);
       // The source offers a beat in the first cycle after reset
-      if (releasing && !src_have && src_enable && tb_src_pending() > 0) begin
-        void'(tb_src_pop(src_data, src_last, src_user, src_carrier, src_res));
-        src_have = 1'b1;
-      end
+      if (releasing && !src_have && src_enable && tb_src_pending() > 0) src_take();
       s_tvalid <= src_have && src_enable && releasing;
       s_tdata  <= src_data;
       s_tlast  <= src_last[0];
@@ -566,6 +590,18 @@ module tbr_tb;
         apb_last_slverr = pslverr;
         apb_done_count++;
       end
+      // Close-out stall, from the cycle after the packet's last beat
+      if (closeout_timing) begin
+        if (!s_tready) begin
+          closeout_now.stall++;
+          if (!m_tready) closeout_now.sink_low++;
+          if (m_accept && int'(m_tid) != closeout_now.carrier) closeout_now.other_beats++;
+        end else begin
+          closeout_seen.push_back(closeout_now);
+          closeout_timing = 1'b0;
+        end
+      end
+
       if (s_accept) begin
         if (trace)
           $display(
@@ -575,6 +611,19 @@ module tbr_tb;
         if (s_tuser[1:0] == 2'd0 && int'(s_tdata[0]) < CARRIERS) hdr_seen[int'(s_tdata[0])]++;
         if (src_res > 0 && src_carrier < CARRIERS)
           for (int k = 0; k < src_res; k++) in_cycle[src_carrier].push_back(cycle);
+        // Output order counts the REs erased before, so only timed
+        // close-outs may come ahead of one
+        if (src_closes) begin
+          automatic int c = src_closeout.carrier;
+          automatic int other = CARRIERS - 1 - c;
+          closeout_now = src_closeout;
+          closeout_now.start = cycle;
+          closeout_now.ahead = in_cycle[c].size() + closeout_erased[c];
+          closeout_now.other_in = in_cycle[other].size() + closeout_erased[other];
+          closeout_erased[c] += src_closeout.missing;
+          closeout_timing = 1'b1;
+          src_closes = 1'b0;
+        end
         src_have = 1'b0;
       end
       if (apb_done && !apb_abort) begin
@@ -606,8 +655,7 @@ module tbr_tb;
           (src_beat_rate > 0.0 || src_re_rate > 0.0 ? src_tokens >= 1.0 : tb_timing_random(
               100
           ) < src_rate)) begin
-        void'(tb_src_pop(src_data, src_last, src_user, src_carrier, src_res));
-        src_have = 1'b1;
+        src_take();
         // Header beats are free, so the paced rate counts REs only. Paced by
         // RE, channel and covariance beats are free as well.
         if (src_beat_rate > 0.0 && src_user[1:0] != 0) src_tokens -= 1.0;
@@ -861,10 +909,31 @@ module tbr_tb;
 
   task automatic send(input int c, input desc_s d, input int err = ERR_NONE, input int arg = 0,
                       input int no_tlast = 0);
-    void'(tb_stim_packet(
+    longint next_beat = src_popped + longint'(tb_src_pending());
+    int beats = tb_stim_packet(
         c, d.symbol, d.num_re, d.layers, d.rx, d.qam, d.group, d.irc, err, arg, no_tlast
-    ));
+    );
+    int group_beats = (d.group + 1) / 2;
+    int sent = (arg / group_beats) * d.group + 2 * (arg % group_beats);
+    if (closeout_watch && err == ERR_TRUNCATE && no_tlast == 0 && sent < d.num_re) begin
+      closeout_s armed;
+      armed = '{default: 0};
+      armed.carrier = c;
+      armed.beat = next_beat + longint'(beats) - 1;
+      armed.missing = d.num_re - sent;
+      armed.re_bytes = d.layers * d.qam;
+      closeout_armed.push_back(armed);
+    end
   endtask
+
+  // Takes the next stimulus beat and notes whether it ends an armed packet
+  function automatic void src_take();
+    void'(tb_src_pop(src_data, src_last, src_user, src_carrier, src_res));
+    src_have   = 1'b1;
+    src_closes = closeout_armed.size() > 0 && closeout_armed[0].beat == src_popped;
+    if (src_closes) src_closeout = closeout_armed.pop_front();
+    src_popped++;
+  endfunction
 
   // Keeps at most depth descriptors of carrier c ahead of its headers
   task automatic wait_queue_room(input int c, input int pushed, input int depth);
@@ -919,6 +988,73 @@ module tbr_tb;
       rank += r;
       cap += h;
     end
+  endfunction
+
+  // Cycle in which RE index of carrier c left, or -1
+  function automatic longint leave_cycle(int c, int index);
+    int s, r, h, pos;
+    if (tbr_dpi_model_re_flags(model, c, index, s, r, h, pos) == 0) return -1;
+    if (pos < 0 || pos >= out_cycle[c].size()) return -1;
+    return out_cycle[c][pos];
+  endfunction
+
+  // INPUT STALL AFTER A CLOSE-OUT
+  // Bound of the interface specification. Every term comes from the stimulus
+  // or from the ports, and none from inside the block.
+  localparam int CLOSEOUT_LAG = 32;
+
+  function automatic void closeout_check(int want);
+    if (closeout_timing) error("close-out stall still open at the end of the run");
+    if (closeout_armed.size() != 0)
+      error($sformatf(
+            "%0d truncated packets never had their last beat accepted", closeout_armed.size()));
+    if (closeout_seen.size() != want)
+      error($sformatf(
+            "%0d close-out stalls timed, %0d truncated packets sent", closeout_seen.size(), want));
+    foreach (closeout_seen[k]) begin
+      closeout_s co = closeout_seen[k];
+      int other = CARRIERS - 1 - co.carrier;
+      longint other_flight = 0;
+      longint ahead_left = co.ahead > 0 ? leave_cycle(co.carrier, co.ahead - 1) : co.start;
+      longint ahead_wait, drain_cycles, bound;
+      if (ahead_left < 0) begin
+        error($sformatf(
+              "carrier %0d RE %0d, the last before the close-out, never left",
+              co.carrier,
+              co.ahead - 1
+              ));
+        continue;
+      end
+      ahead_wait = ahead_left > co.start ? ahead_left - co.start : 0;
+      for (int i = 0; i < co.other_in && other != co.carrier; i++) begin
+        longint left = leave_cycle(other, i);
+        if (left > co.start && left <= co.start + co.stall) other_flight++;
+      end
+      drain_cycles = (longint'(co.missing) * co.re_bytes + 31) / 32;
+      if (drain_cycles < longint'(co.missing)) drain_cycles = longint'(co.missing);
+      bound = ahead_wait + drain_cycles + other_flight + longint'(co.other_beats) +
+          longint'(co.sink_low) + longint'(CLOSEOUT_LAG);
+      $display(
+          "MEASURED %s: close-out of %0d REs on carrier %0d, TREADY low %0d cycles, bound %0d (REs ahead left after %0d, other carrier %0d REs in flight and %0d beats, sink low %0d)",
+          test_name, co.missing, co.carrier, co.stall, bound, ahead_wait, other_flight,
+          co.other_beats, co.sink_low);
+      if (co.stall < longint'(co.missing))
+        error($sformatf(
+              "carrier %0d close-out of %0d REs held TREADY low only %0d cycles",
+              co.carrier,
+              co.missing,
+              co.stall
+              ));
+      if (co.stall > bound)
+        error($sformatf(
+              "carrier %0d close-out of %0d REs held TREADY low %0d cycles, bound %0d",
+              co.carrier,
+              co.missing,
+              co.stall,
+              bound
+              ));
+    end
+    closeout_seen.delete();
   endfunction
 
   task automatic final_checks();

@@ -905,6 +905,7 @@ task automatic robust_full_pass(input bit mixed, input int symbols, input int nu
     sizes[c].delete();
   end
   set_sink(100);
+  closeout_watch = mixed;
   src_re_rate = mixed ? LINE_RATE : 0.0;
   src_tokens = 0.0;
   src_ready_low_cycles = 0;
@@ -942,6 +943,7 @@ task automatic robust_full_pass(input bit mixed, input int symbols, input int nu
   src_measure = 1'b0;
   drain();
   src_re_rate = 0.0;
+  closeout_watch = 1'b0;
   $display("MEASURED %s: %s pass, TREADY low %0d cycles", test_name, mixed ? "mixed" : "clean",
            src_ready_low_cycles);
   for (int c = 0; c < CARRIERS; c++) begin
@@ -978,6 +980,7 @@ task automatic test_robust_full();
   record_beats = 1'b1;
   robust_full_pass(1'b1, symbols, num_re, sizes);
   final_checks();
+  closeout_check(1);
   apb_read_mask(tb_reg_addr("CNT_FRAMING", 0), -1, framing);
   if (symbols >= 3 && framing != 2)
     error($sformatf("carrier 0 CNT_FRAMING %0d, expected 2 (truncated and overlong)", framing));

@@ -171,7 +171,11 @@ logs, for example ``abort.large``.
      - The robustness mix on carrier 0 at line rate over three 3,276-RE
        symbols, with clean symbols on carrier 1. A second run from reset
        sends carrier 1's packets alone with the source unpaced, and carrier
-       1's output must match the first run beat for beat (long)
+       1's output must match the first run beat for beat. The ``TREADY``-low
+       stretch after the truncated symbol (1,638 REs missing) must last at
+       least one cycle per missing RE and at most the bound of the interface
+       note's input stall after a close-out, with every term of the bound
+       taken from the stimulus and the ports (long)
    * - ``irc_interferer``
      - both
      - irc=1 with one interferer 30 dB above the noise, the covariance beats
@@ -288,6 +292,9 @@ labels in ``dv/coverage/tbr_cover.sv``.
    * - Input backpressure
      - ``random``, ``stall``
      - ``c_in_backpressure``
+   * - Input stall after a close-out within its bound
+     - ``robust_full``
+     - ``c_truncated``, ``c_erased_re``
    * - Throughput and latency targets
      - ``perf``, ``perf_clean``, ``easy_noise``, ``perf_full``,
        ``easy_noise_full``, ``snr_sweep``
@@ -572,10 +579,11 @@ Three further figures are printed and are not pass criteria:
   slots that tbr_egr freed (``slot_free``). The largest count is printed,
   with the waiting cycles in which a carrier held 127 slots or more.
 
-The figures below come from runs of single tests on seed 1, each started as
-``make test-long`` or ``make test-top`` starts it (``build/tb/<build>/Vtbr_tb
-+TEST=<test> <plusargs>``). Latency is in cycles from the last input beat of
-an RE.
+The ``test-long`` figures below come from one run of ``make test-long
+JOBS=2 COVERAGE=0`` as a whole, on seed 1, on a machine shared with
+synthesis runs. The ``test-top`` figures come from one run of ``make
+test-top JOBS=2 COVERAGE=0`` on the same machine. Latency is in cycles from
+the last input beat of an RE.
 
 .. list-table::
    :header-rows: 1
@@ -593,31 +601,31 @@ an RE.
      - large
      - ``test-long``
      - 26,208
-     - 594, 577.2
-     - 1,504
-     - 141
+     - 572, 556.2
+     - 1,471
+     - 200
      - 0
    * - ``perf_full +IRC=1``
      - large
      - ``test-long``
      - 26,208
-     - 603, 585.7
-     - 1,504
-     - 141
+     - 584, 564.7
+     - 1,574
+     - 205
      - 0
    * - ``perf_full +SYMBOLS=1 +IRC=1``
      - large
      - ``test-top``
      - 6,552
-     - 599, 585.6
-     - 427
-     - 48
+     - 580, 564.6
+     - 429
+     - 70
      - 0
    * - ``perf_full``
      - small
      - ``test-long``
      - 13,104
-     - 365, 349.0
+     - 343, 327.8
      - 11
      - 0
      - 0
@@ -625,65 +633,78 @@ an RE.
      - small
      - ``test-long``
      - 13,104
-     - 374, 357.0
-     - 11
+     - 355, 335.8
+     - 7
      - 0
      - 0
    * - ``perf_full +SYMBOLS=1 +IRC=1``
      - small
      - ``test-top``
      - 3,276
-     - 370, 356.9
-     - 4
+     - 350, 335.7
+     - 0
      - 0
      - 0
    * - ``easy_noise_full``
      - large
      - ``test-long``
      - 6,552
-     - 668, 586.6
-     - 1,700
-     - 84
+     - 649, 565.8
+     - 1,626
+     - 143
      - 0
    * - ``snr_sweep``
      - large
      - ``test-long``
      - 32,760
-     - 609, 575.2
-     - 1,101
-     - 137
-     - 0
+     - no verdict in 900 s
+     - (none)
+     - (none)
+     - (none)
    * - ``snr_sweep``
      - small
      - ``test-long``
      - 32,760
-     - 360, 345.8
-     - 0
-     - 0
-     - 0
+     - no verdict in 900 s
+     - (none)
+     - (none)
+     - (none)
 
-Every run passed, so both builds hold the throughput and latency targets
-over full symbols at irc=0 and irc=1. On pure noise the large build spends
-all but a few REs at their cap, and an RE waits at most 9 cycles longer in
-tbr_disp than the fastest one. tbr_disp loads at most one RE a cycle, and
-in ``perf_full`` at irc=0, its short variant and ``easy_noise_full`` every
-lost slot fell in a cycle in which another engine was loaded. In
-``easy_noise_full`` the bonus caps after the easy stretch ask for more
-engine slots than the line delivers, so the noise REs queue in tbr_disp for
-up to 84 cycles beyond the fastest (25 cycles on average). A carrier held
-at most 95 reorder slots there, so the reorder window never stalled the
-pool. The small build never filled a result buffer.
+The runs that finished passed, so both builds hold the throughput and
+latency targets over full symbols at irc=0 and irc=1. On pure noise the
+large build spends all but a few REs at their cap, and an RE waits at most
+10 cycles longer in tbr_disp than the fastest one. tbr_disp loads at most
+one RE a cycle, and in ``perf_full``, its short variant and
+``easy_noise_full`` every lost slot fell in a cycle in which another engine
+was loaded. In ``easy_noise_full`` the bonus caps after the easy stretch ask
+for more engine slots than the line delivers, so the noise REs queue in
+tbr_disp for up to 85 cycles beyond the fastest (25 cycles on average). A
+carrier held at most 98 reorder slots there, so the reorder window never
+stalled the pool. The small build never filled a result buffer.
 
-``robust_full`` passed as well. In the mixed run carrier 0 counted 2
-framing errors, 171 saturated REs, 16 rank-deficient groups and 8,010 cap
-hits, all equal to the model, and carrier 1's 4,914 beats matched its own
-run alone. ``TREADY`` was low for 2,906 cycles of the mixed run, mostly
-while the truncated symbol was closed out at one erased RE a cycle. This
-test does not require ``TREADY`` to stay high.
+The whole ``make test-long`` took 60 minutes with two tests at a time, and
+12 of its 15 tests passed. ``snr_sweep`` on both builds and ``robust_full``
+gave no verdict within the 900-second limit per test (``TEST_TIMEOUT``),
+because the machine ran at a load of about 24 on 8 cores. Their logs are
+empty, since the simulator's buffered output was lost when the limit ended
+the run. The three are listed as known issues. Run alone afterwards, started
+as ``make test-long`` starts it but with a one-hour limit, ``snr_sweep``
+passed on both builds in about 8.5 minutes each. Its worst and mean latency
+were 585 and 554.3 cycles in the large build and 339 and 324.6 cycles in the
+small build, with ``TREADY`` never low.
 
-The long runs above took 2 to 12 minutes each on a shared machine. The large
-``perf_full``, ``snr_sweep`` and ``robust_full`` took 11 to 12 minutes under
-heavy load and 5 to 6 minutes under light load.
-They were run one by one as listed and not yet through ``make test-long`` as
-a whole. The 57 short tests all passed in the test stage of the second
-2-core CI run that the verification note describes.
+``robust_full`` fails its close-out check when run alone, started as ``make
+test-long`` starts it but with a one-hour limit. In the mixed run carrier 0 counted 2 framing errors, 171
+saturated REs, 24 rank-deficient groups and 8,004 cap hits, all equal to the
+model, and carrier 1's 4,914 beats matched its own run alone. The truncated
+symbol lacked 1,638 REs, and ``TREADY`` was low for 2,739 cycles after it,
+against a bound of 2,227 cycles (the last RE ahead of the close-out left
+557 cycles into the stall and carrier 1 had nothing in flight). tbr_rot
+passes a run of erased REs at 5 in 9 cycles rather than one a cycle. Its
+five output credits cover the 8 cycles a rotated RE holds one, at an RE
+every 2 cycles, but an erased RE issued every cycle holds its credit for 9.
+``TREADY`` was low for 12,729 cycles of the whole mixed run. The test does
+not require ``TREADY`` to stay high outside the close-out.
+
+The 57 short tests all passed in that run of ``make test-top``, which took
+15 minutes.

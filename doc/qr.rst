@@ -52,9 +52,11 @@ build and 162 cycles in the small build.
 
 tbr_rot rotates one RE every 2 cycles in the large build (0.5 RE a cycle) and
 one every cycle in the small build, using 8 complex multiply-accumulates a
-cycle. Erased REs pass at one a cycle. Its latency is 9 cycles in the large
-build and 8 in the small build, from the cycle an RE is issued to the cycle
-its record is offered.
+cycle. Erased REs pass at one a cycle in both builds. These rates hold for as
+long as REs wait, their decompositions are there and ``i_lat_ready`` stays
+high, and the rate assertions of the unit check them in every test. Its latency
+is 9 cycles in the large build and 8 in the small build, from the cycle an RE
+is issued to the cycle its record is offered.
 
 While ``i_rst_n`` is low, ``o_grp_ready``, ``o_qr_ready`` and ``o_re_ready``
 are low and both units drop every group and RE they hold. They take traffic
@@ -366,11 +368,18 @@ tbr_rot
 * The RE wait buffer is a 256-entry FIFO of ``re_rec_t`` in ``tbr_ram_1r1w``.
   REs arrive about one QR latency ahead of their decomposition, which at
   0.5 RE a cycle is about 160 REs.
+* A head FIFO behind the wait buffer holds the REs read ahead of the issue
+  logic. A read reaches it two cycles after it is issued, so three entries
+  keep one read a cycle going. It has four, because the count check of
+  ``tbr_fifo`` is a constant comparison at a depth of three and fails lint.
 * The multiplier array has 8 complex multipliers. In the large build an RE
   uses it for two cycles (layers 0 and 1, then 2 and 3). The products are
   summed in an adder tree, rounded and saturated, and the record goes into a
-  5-entry output FIFO. An RE is issued only when the FIFO will have room for
+  9-entry output FIFO. An RE is issued only when the FIFO will have room for
   it, counting the REs still in the array, so the array itself never stalls.
+* An RE holds its credit for 8 cycles after the cycle of its last issue: 7 in
+  the array and one in the output FIFO when tbr_disp takes it at once. The
+  9 credits therefore let an RE issue every cycle while the output keeps up.
 
 Verification
 ------------

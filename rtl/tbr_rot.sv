@@ -22,9 +22,9 @@ module tbr_rot
   localparam int PASS_W = PASSES > 1 ? $clog2(PASSES) : 1;
   localparam int WAIT_DEPTH = 256;
   localparam int WAIT_W = $clog2(WAIT_DEPTH);
-  localparam int HEAD_DEPTH = 2;
-  localparam int LAT_DEPTH = 5;  // covers the 8 cycles an RE holds a credit
+  localparam int HEAD_DEPTH = 4;
   localparam int PIPE = 7;  // operand, product, three sums, round, shift
+  localparam int LAT_DEPTH = PIPE + 2;  // the 9-cycle credit round trip
   localparam int ACC_W = 36;
   localparam int PROD_W = 32;
 
@@ -152,7 +152,9 @@ module tbr_rot
       .o_rd_data(rd_data)
   );
 
-  // A two-entry FIFO behind the RAM hides its read latency.
+  // A read reaches the head FIFO two cycles after it is issued, so three entries
+  // carry one read a cycle. The FIFO has four because tbr_fifo's own count check
+  // is a constant comparison at a depth of three, which lint rejects.
   tbr_fifo #(
       .WIDTH($bits(re_rec_t)),
       .DEPTH(HEAD_DEPTH)
@@ -365,6 +367,18 @@ module tbr_rot
   a_head_fed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wait_count_r != '0 && head_count == '0 && !rd_pending_r |-> rd_en);
+  // RATE
+  // Once two REs are read ahead, taking the head every cycle keeps it valid.
+  a_head_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_ready && wait_count_r != '0 && 32'(head_count) + 32'(rd_pending_r) >= 2 |=>
+      head_valid && 32'(head_count) + 32'(rd_pending_r) >= 2);
+  // An output that takes every record holds at most one, and the credits must
+  // then let an RE issue every cycle that its head and group are ready.
+  a_issue_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid && lat_count <= 1 &&
+      (pass_r != '0 || head.pos.erased || (need_group ? next_valid_r : cur_valid_r)) |-> issue);
 `endif
 
 endmodule

@@ -27,19 +27,27 @@ Constraints
 -----------
 
 Every input and output has a maximum delay of 40% of the period and a
-minimum delay that leaves 50 ps of hold margin. The port delays refer to a
-virtual clock with 100 ps of source latency, which stands for the clock tree
-of the neighbouring unit. Before clock tree synthesis the block clock carries
-the same 100 ps as ideal latency, so the port budgets are the same before and
-after the tree is built.
+minimum delay that leaves 50 ps of hold margin. The neighbouring units sit on
+the same clock tree, so the port delays are counted from the clock arrival at
+one of the unit's own flops rather than from the clock port
+(``set_input_delay -reference_pin``). The flop is the first standard-cell flop
+by name, so every stage of a run and every rerun use the same one. Before
+clock tree synthesis that arrival is the ideal clock edge. After it, the
+arrival is the propagated latency of that leaf at the corner being timed, which
+is what a neighbour's flop on the same tree sees.
 
-The latency matters where a unit writes an input record straight into a RAM
-macro, as tbr_egr does with ``i_llr`` and its reorder buffer. The
-macro clock pin sits at the end of the tree, about 155 ps from the clock port
-at the fast corner, and the macro has a 50 ps hold requirement. Against a bare
-clock edge such a path fails hold by up to 177 ps, and the hold repair runs
-out of buffers on tbr_egr. At the top level the driving flop in tbr_llr sits on
-the same tree, so the virtual clock gives the realistic case.
+A fixed latency cannot follow the corners. After clock tree synthesis of
+tbr_cmd (``make pnr UNIT=tbr_cmd``) the reference flop is clocked 157 ps after
+the clock port at the slow corner and 89 ps at the fast corner. The earlier
+constraint gave a virtual clock 100 ps of source latency, which asked for more
+hold on outputs driven straight from flops (``o_desc_view``) than the tree
+provides, and the first routed tbr_cmd missed hold at the fast corner by
+31 ps. A bare clock edge is wrong the other way. An input that is written
+straight into a RAM macro, as ``i_llr`` is into the reorder buffer of tbr_egr,
+then sees the whole tree as a hold requirement and misses by up to 177 ps.
+Note that OpenSTA drops the latency of a virtual clock given without
+``-source`` once the clock is propagated, so a virtual clock is not used at
+all.
 
 Before placement the reset net has no buffer tree, so ``make synth`` times
 data pins only (reset paths are set false in the timing script). Hold is

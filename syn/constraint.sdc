@@ -5,22 +5,33 @@ set clk_period 2713
 set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# PORT DELAYS
-# Neighbouring units sit on the same clock tree, so port delays refer to a
-# virtual clock that carries a typical insertion delay of that tree (about
-# 120 ps at the fast corner, 100 ps is used). Referred to the bare clock
-# instead, an input that feeds a RAM macro directly shows the whole tree as
-# a hold violation. The same figure stands in for the tree before clock tree
-# synthesis, when the flow replaces it by the propagated latency.
-set tree_latency 100
-create_clock -name io_clock -period $clk_period
-set_clock_latency -source $tree_latency [get_clocks io_clock]
-set_clock_latency $tree_latency [get_clocks core_clock]
+# TIMING REFERENCE
+# The neighbouring units sit on the same clock tree, so port delays are taken
+# from the clock arrival at one of our own flops (-reference_pin). After the
+# tree is built that arrival is the propagated leaf latency at each corner,
+# which is what a neighbour's flop sees. A fixed latency on a virtual clock
+# cannot follow the corners: 100 ps exceeds the 60 ps tree of tbr_cmd at the
+# fast corner, and a bare clock edge leaves a RAM macro that an input feeds
+# directly (tbr_egr's i_llr) up to 177 ps short of hold. The flop is the first
+# by name, so every stage and every rerun picks the same one.
+set reference_pin {}
+set flops {}
+foreach cell [all_registers -edge_triggered -cells] {
+  if { [string match DFF* [get_property $cell ref_name]] } {
+    lappend flops [get_full_name $cell]
+  }
+}
+if { [llength $flops] > 0 } {
+  set reference_cell [lindex [lsort $flops] 0]
+  set reference_pin [list -reference_pin [get_pins -of_objects [get_cells $reference_cell] \
+                                              -filter "direction == input && is_clock"]]
+}
 
+# PORT DELAYS
 # Every port is registered on at least one side, so the neighbours get 40%
 # of the period. The minimum delays give 50 ps of hold margin either way.
 set inputs [delete_from_list [all_inputs] $clk_port]
-set_input_delay -max [expr {$clk_period * 0.4}] -clock io_clock $inputs
-set_input_delay -min 50 -clock io_clock $inputs
-set_output_delay -max [expr {$clk_period * 0.4}] -clock io_clock [all_outputs]
-set_output_delay -min -50 -clock io_clock [all_outputs]
+set_input_delay -max [expr {$clk_period * 0.4}] -clock core_clock {*}$reference_pin $inputs
+set_input_delay -min 50 -clock core_clock {*}$reference_pin $inputs
+set_output_delay -max [expr {$clk_period * 0.4}] -clock core_clock {*}$reference_pin [all_outputs]
+set_output_delay -min -50 -clock core_clock {*}$reference_pin [all_outputs]

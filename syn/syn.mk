@@ -25,7 +25,7 @@ MACRO_OWNERS_tbr_irc := u_wait
 LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_disp:g_engine.u_srch g_engine.u_srch:u_disp \
   g_engine.u_srch:u_llr u_llr:g_engine.u_srch u_llr:u_disp u_egr:u_disp
 
-.PHONY: synth synth-engine-abstract synth-top-shell synth-unit synth-units pnr gate-check
+.PHONY: synth synth-engine-abstract synth-top-shell synth-unit synth-units pnr pnr-parts gate-check
 
 # STOCK FLOW
 # Arguments: work folder, top module, build. Our own make flags are dropped,
@@ -118,10 +118,35 @@ synth-check-%: synth-part-%
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$*
 
 # LAYOUT
+# A unit past PNR_MAX_CELLS after synthesis is laid out by its parts, each
+# part synthesized as a top of its own with the small build's sizes. Routing
+# takes about an hour per 30,000 cells here, so the size is checked before
+# placement starts.
+PNR_MAX_CELLS ?= 40000
+PNR_PARTS_tbr_srch := tbr_srch_expand tbr_list
+PNR_PARTS_tbr_irc := tbr_irc_factor tbr_irc_apply tbr_irc_buffer
+PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
+
 pnr:
 	@mkdir -p $(SYN_BUILD)/small-$(UNIT)
+	$(call orfs,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small) synth
+	@cells=$$(awk '/ cells$$/ { count = $$1 } END { print count + 0 }' $(PNR_STAT)); \
+	echo "$(UNIT) small build, synthesis: $$cells cells"; \
+	[ $$cells -gt 0 ] && [ $$cells -le $(PNR_MAX_CELLS) ] || \
+	  { echo "$(UNIT) is past $(PNR_MAX_CELLS) cells, $(if $(PNR_PARTS_$(UNIT)),lay out its parts with make pnr-parts,and it has no parts)"; exit 1; }
 	$(call orfs,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small) route
 	$(call sta_check,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small,route)
+
+# Every part is laid out, and the verdicts are collected at the end
+pnr-parts:
+	@test -n "$(PNR_PARTS_$(UNIT))" || { echo "$(UNIT) has no parts, use make pnr"; exit 1; }
+	-@for part in $(PNR_PARTS_$(UNIT)); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr UNIT=$$part; \
+	done
+	@failed=""; for part in $(PNR_PARTS_$(UNIT)); do \
+	  grep -qx "result PASS" $(SYN_BUILD)/small-$$part/route.summary 2>/dev/null || failed="$$failed $$part"; \
+	done; \
+	[ -z "$$failed" ] || { echo "layout of $(UNIT) failed for:$$failed"; exit 1; }
 
 # GATE-LEVEL RESET CHECK
 GATE_DIR = $(SYN_BUILD)/gate-$(UNIT)

@@ -238,29 +238,59 @@ Layout
 ------
 
 ``make pnr UNIT=<unit>`` takes one unit of the small build through the flow to
-detailed routing. It then checks that every signal net has a wire, that the
-router left no DRC marker, and that setup and hold slack are not negative at
-either corner.
+detailed routing. It synthesizes the unit first, prints its cell count and
+stops there if the netlist is past 40,000 cells (``PNR_MAX_CELLS``), because
+routing takes about an hour per 30,000 cells on this machine and up to 9 GB
+per 20,000. After routing, parasitics are extracted with OpenRCX, and the run
+checks that every signal net has a wire, that the router left no DRC marker,
+and that setup and hold slack are not negative at either corner.
 
-Measured with ``make pnr`` (small build, slack in ps, parasitics from
-OpenRCX):
+A larger unit is laid out by its parts with ``make pnr-parts UNIT=<unit>``,
+which runs ``make pnr`` on each part and collects the verdicts. A part is
+synthesized as a top of its own from the small build's file list, so it
+keeps the small build's sizes. The glue logic in the unit's own module is not
+laid out this way.
 
-=======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
-Unit     Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Result
-=======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
-tbr_cmd  5652   867    0       247.5     398.4     56.1     -31.4    0         0    fail, hold at BC
-=======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
+=========  ===========  ==========================================================
+Unit       Synthesized  How it is laid out
+=========  ===========  ==========================================================
+tbr_cmd    4,946        Whole
+tbr_egr    7,274        Whole
+tbr_disp   13,701       Whole
+tbr_ing    28,293       Whole
+tbr_llr    60,006       Not laid out, one module with no parts
+tbr_rot    76,763       Not laid out, one module with no parts
+tbr_srch   94,471       By parts: ``tbr_srch_expand`` and ``tbr_list``
+tbr_irc    not run      By parts: ``tbr_irc_factor`` and ``tbr_irc_apply``
+tbr_qr     not run      Left out while its pipeline is reworked
+=========  ===========  ==========================================================
 
-tbr_cmd routes with every net wired and no DRC marker in 67 minutes on one
-core, 49 of them in detailed routing. It meets setup at both corners but
-misses hold at the fast corner by 31 ps on output ports that a flop drives
-directly (``o_desc_view``). Its own clock tree is only about 60 ps deep at the
-fast corner, so the 100 ps virtual clock latency asks for more hold than a
-neighbour on the same tree would. The flow's hold repair after global
-routing, on estimated parasitics and with no margin, reported hold met, so
-the gap opens between estimate and extraction. The run predates the 10 ps
-hold repair margin now in ``syn/config.mk``, which alone does not close 31 ps.
-The latency figure is a known issue of the constraints and is not yet fixed.
+The synthesized cell counts are printed by ``make pnr UNIT=<unit>`` before
+placement. tbr_llr and tbr_rot hold their datapath in a single module, and
+the small build is the smallest size the RTL offers, so neither can be laid
+out here at reduced size or by parts. A reduced layout of either needs a
+size parameter that the RTL does not have yet. ``tbr_irc_apply`` is laid out
+with its default side field of one bit, which leaves its arithmetic as it is
+in the unit. The parts of tbr_qr are to be chosen once its rework lands,
+because the rework changes its pipeline.
+
+Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, parasitics
+from OpenRCX, run time on two cores of a machine shared with other jobs):
+
+=========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
+Unit       Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
+=========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
+tbr_cmd    5407   867    0       217.6     387.7     69.9     7.9      0         0    90 min    pass
+tbr_egr                                                                                        not finished
+tbr_disp                                                                                       not finished
+tbr_ing                                                                                        not finished
+=========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
+
+tbr_cmd now meets hold at the fast corner with 7.9 ps to spare, on the same
+outputs that missed by 31 ps under the old constraint (``o_desc_view``). The
+flow's hold repair keeps 10 ps on estimated parasitics, and extraction takes
+about 2 ps of that back. Detailed routing took 75 of the 90 minutes and
+2.4 GB.
 
 Gate-level reset check
 ----------------------

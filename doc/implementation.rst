@@ -281,9 +281,9 @@ from OpenRCX, run time on two cores of a machine shared with other jobs):
 Unit       Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
 =========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
 tbr_cmd    5407   867    0       217.6     387.7     69.9     7.9      0         0    90 min    pass
-tbr_egr                                                                                        not finished
-tbr_disp                                                                                       not finished
-tbr_ing                                                                                        not finished
+tbr_egr    7268   1273   3       407.5     477.2     50.6     8.2      0         0    128 min   pass
+tbr_disp                                                                                        not finished
+tbr_ing                                                                                         not finished
 =========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
 
 tbr_cmd now meets hold at the fast corner with 7.9 ps to spare, on the same
@@ -291,6 +291,16 @@ outputs that missed by 31 ps under the old constraint (``o_desc_view``). The
 flow's hold repair keeps 10 ps on estimated parasitics, and extraction takes
 about 2 ps of that back. Detailed routing took 75 of the 90 minutes and
 2.4 GB.
+
+tbr_egr passes with its reorder buffer on three fakeregfile macros. The
+inputs written straight into them (``i_llr``) keep 50.6 ps of hold at the
+slow corner, and its worst hold path at the fast corner is an output driven
+from a flop (``o_m_tuser``, 8.2 ps). Detailed routing took 99 of the
+128 minutes and 3.6 GB, in five passes of the detailed router (2,493
+violations after the first).
+
+tbr_disp and tbr_ing were started after these two, each once enough memory
+was free, and had not finished when these figures were recorded.
 
 Gate-level reset check
 ----------------------

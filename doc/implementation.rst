@@ -27,19 +27,27 @@ Constraints
 -----------
 
 Every input and output has a maximum delay of 40% of the period and a
-minimum delay that leaves 50 ps of hold margin. The port delays refer to a
-virtual clock with 100 ps of source latency, which stands for the clock tree
-of the neighbouring unit. Before clock tree synthesis the block clock carries
-the same 100 ps as ideal latency, so the port budgets are the same before and
-after the tree is built.
+minimum delay that leaves 50 ps of hold margin. The neighbouring units sit on
+the same clock tree, so the port delays are counted from the clock arrival at
+one of the unit's own flops rather than from the clock port
+(``set_input_delay -reference_pin``). The flop is the first standard-cell flop
+by name, so every stage of a run and every rerun use the same one. Before
+clock tree synthesis that arrival is the ideal clock edge. After it, the
+arrival is the propagated latency of that leaf at the corner being timed, which
+is what a neighbour's flop on the same tree sees.
 
-The latency matters where a unit writes an input record straight into a RAM
-macro, as tbr_egr does with ``i_llr`` and its reorder buffer. The
-macro clock pin sits at the end of the tree, about 155 ps from the clock port
-at the fast corner, and the macro has a 50 ps hold requirement. Against a bare
-clock edge such a path fails hold by up to 177 ps, and the hold repair runs
-out of buffers on tbr_egr. At the top level the driving flop in tbr_llr sits on
-the same tree, so the virtual clock gives the realistic case.
+A fixed latency cannot follow the corners. After clock tree synthesis of
+tbr_cmd (``make pnr UNIT=tbr_cmd``) the reference flop is clocked 157 ps after
+the clock port at the slow corner and 89 ps at the fast corner. The earlier
+constraint gave a virtual clock 100 ps of source latency, which asked for more
+hold on outputs driven straight from flops (``o_desc_view``) than the tree
+provides, and the first routed tbr_cmd missed hold at the fast corner by
+31 ps. A bare clock edge is wrong the other way. An input that is written
+straight into a RAM macro, as ``i_llr`` is into the reorder buffer of tbr_egr,
+then sees the whole tree as a hold requirement and misses by up to 177 ps.
+Note that OpenSTA drops the latency of a virtual clock given without
+``-source`` once the clock is propagated, so a virtual clock is not used at
+all.
 
 Before placement the reset net has no buffer tree, so ``make synth`` times
 data pins only (reset paths are set false in the timing script). Hold is
@@ -263,29 +271,69 @@ Layout
 ------
 
 ``make pnr UNIT=<unit>`` takes one unit of the small build through the flow to
-detailed routing. It then checks that every signal net has a wire, that the
-router left no DRC marker, and that setup and hold slack are not negative at
-either corner.
+detailed routing. It synthesizes the unit first, prints its cell count and
+stops there if the netlist is past 40,000 cells (``PNR_MAX_CELLS``), because
+routing takes about an hour per 30,000 cells on this machine and up to 9 GB
+per 20,000. After routing, parasitics are extracted with OpenRCX, and the run
+checks that every signal net has a wire, that the router left no DRC marker,
+and that setup and hold slack are not negative at either corner.
 
-Measured with ``make pnr`` (small build, slack in ps, parasitics from
-OpenRCX):
+A larger unit is laid out by its parts with ``make pnr-parts UNIT=<unit>``,
+which runs ``make pnr`` on each part and collects the verdicts. A part is
+synthesized as a top of its own from the small build's file list, so it
+keeps the small build's sizes. The glue logic in the unit's own module is not
+laid out this way.
 
-=======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
-Unit     Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Result
-=======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
-tbr_cmd  5652   867    0       247.5     398.4     56.1     -31.4    0         0    fail, hold at BC
-=======  =====  =====  ======  ========  ========  =======  =======  ========  ===  ==============================
+=========  ===========  ==========================================================
+Unit       Synthesized  How it is laid out
+=========  ===========  ==========================================================
+tbr_cmd    4,946        Whole
+tbr_egr    7,274        Whole
+tbr_disp   13,701       Whole
+tbr_ing    28,293       Whole
+tbr_llr    60,006       Not laid out, one module with no parts
+tbr_rot    76,763       Not laid out, one module with no parts
+tbr_srch   94,471       By parts: ``tbr_srch_expand`` and ``tbr_list``
+tbr_irc    not run      By parts: ``tbr_irc_factor`` and ``tbr_irc_apply``
+tbr_qr     not run      Left out while its pipeline is reworked
+=========  ===========  ==========================================================
 
-tbr_cmd routes with every net wired and no DRC marker in 67 minutes on one
-core, 49 of them in detailed routing. It meets setup at both corners but
-misses hold at the fast corner by 31 ps on output ports that a flop drives
-directly (``o_desc_view``). Its own clock tree is only about 60 ps deep at the
-fast corner, so the 100 ps virtual clock latency asks for more hold than a
-neighbour on the same tree would. The flow's hold repair after global
-routing, on estimated parasitics and with no margin, reported hold met, so
-the gap opens between estimate and extraction. The run predates the 10 ps
-hold repair margin now in ``syn/config.mk``, which alone does not close 31 ps.
-The latency figure is a known issue of the constraints and is not yet fixed.
+The synthesized cell counts are printed by ``make pnr UNIT=<unit>`` before
+placement. tbr_llr and tbr_rot hold their datapath in a single module, and
+the small build is the smallest size the RTL offers, so neither can be laid
+out here at reduced size or by parts. A reduced layout of either needs a
+size parameter that the RTL does not have yet. ``tbr_irc_apply`` is laid out
+with its default side field of one bit, which leaves its arithmetic as it is
+in the unit. The parts of tbr_qr are to be chosen once its rework lands,
+because the rework changes its pipeline.
+
+Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, parasitics
+from OpenRCX, run time on two cores of a machine shared with other jobs):
+
+=========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
+Unit       Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
+=========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
+tbr_cmd    5407   867    0       217.6     387.7     69.9     7.9      0         0    90 min    pass
+tbr_egr    7268   1273   3       407.5     477.2     50.6     8.2      0         0    128 min   pass
+tbr_disp                                                                                        not finished
+tbr_ing                                                                                         not finished
+=========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
+
+tbr_cmd now meets hold at the fast corner with 7.9 ps to spare, on the same
+outputs that missed by 31 ps under the old constraint (``o_desc_view``). The
+flow's hold repair keeps 10 ps on estimated parasitics, and extraction takes
+about 2 ps of that back. Detailed routing took 75 of the 90 minutes and
+2.4 GB.
+
+tbr_egr passes with its reorder buffer on three fakeregfile macros. The
+inputs written straight into them (``i_llr``) keep 50.6 ps of hold at the
+slow corner, and its worst hold path at the fast corner is an output driven
+from a flop (``o_m_tuser``, 8.2 ps). Detailed routing took 99 of the
+128 minutes and 3.6 GB, in five passes of the detailed router (2,493
+violations after the first).
+
+tbr_disp and tbr_ing were started after these two, each once enough memory
+was free, and had not finished when these figures were recorded.
 
 Gate-level reset check
 ----------------------

@@ -131,3 +131,71 @@ plan, and the plan was changed as the table says.
        loop pass, so the shared dispatch queue serves whichever engine
        frees first.
      - Engine bench rate check (``make test-srch``), top-level ``perf``
+
+Review of the QR rework
+-----------------------
+
+The rework of tbr_qr (live rows only, the pair rotations each pivot needs, a
+constant gain for a row that sits a level out, per-level widths, tags in RAM
+delay lines and credit admission) and the resized credits of tbr_rot were
+reviewed in the same way, from the requirements and the QR note alone. The
+reviewer read no RTL. Q1 turned out not to be a fault, because the front end
+already prevents it. The other cases led to the changes listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - TLAST arrives right after a group's channel beats, or the carrier is
+       aborted before the group's first RE. If the group's H went on to
+       tbr_qr, no RE claims its decomposition, and every later group of
+       both carriers pairs with the record before its own.
+     - high
+     - None needed. A group record leaves tbr_ing together with its first
+       RE, which has arrived and is therefore never erased, and a group
+       whose first RE beat never arrives produces no record (front-end
+       note, Records). tbr_rot asserts the group id and carrier of every
+       pairing.
+     - Top-level ``header_tlast``, ``abort_in_flight``, ``robust`` and
+       ``robust_full`` (other carrier compared with a clean run)
+   * - Q2
+     - The last step starts reading when its pivot column is written. With
+       L = 4 the pivot can arrive 1 to 3 columns into a group, so two back
+       to back groups can need two reads of the reorder RAM in one cycle.
+     - medium
+     - The last step starts its reads at a fixed offset, once all 8
+       columns are written. The design did this already, and the note said
+       otherwise, so the note was corrected.
+     - QR bench (``make test-qr``), random permutations back to back with
+       the latency checked for every group
+   * - Q3
+     - tbr_rot issues an RE only against 5 credits, which return 9 cycles
+       after issue. Erased REs then pass at 5 in 9 cycles, and the close-out
+       of a truncated symbol stalls the input far beyond one cycle per
+       missing RE.
+     - medium
+     - Credits sized to the 9-cycle round trip and a 4-entry head FIFO,
+       with assertions of both rates.
+     - ``robust_full`` close-out bound, rate assertions of tbr_rot in every
+       test
+   * - Q4
+     - ``o_grp_ready`` from a flop would take a group in the first cycle of
+       reset, or, if the flop resets low, refuse one in the first cycle
+       after reset.
+     - low
+     - The flop resets high and is gated by ``i_rst_n``, as the note now
+       states. The reset paragraph also named a port that does not exist.
+     - Top-level ``reset_mid``, reset in mid-traffic in the QR bench
+   * - Q5
+     - The note gave 309 and 310 cycles for the same latency, so a test
+       written from it cannot tell which to check.
+     - low
+     - One definition and one figure per build, 309 and 161 cycles from
+       the cycle a group is taken to the cycle its record is offered.
+     - Latency check of the QR bench (``make test-qr``)

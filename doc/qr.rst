@@ -48,9 +48,11 @@ between groups, symbols or jobs. Its datapath never stalls. A group that has
 been taken runs through the pipeline at a fixed latency into a 64-entry
 output buffer, and admission is by credit, so the buffer always has room:
 
-* ``o_grp_ready`` leaves a flop. It is high in a cycle when no group was taken
-  in the previous 7 cycles and fewer than 64 groups have been taken and not
-  yet passed to tbr_rot, counted at the start of that cycle.
+* ``o_grp_ready`` is a flop gated by ``i_rst_n``, so no group is taken in
+  reset and one can be taken in the first cycle after it. The flop is high
+  in a cycle when no group was taken in the previous 7 cycles and fewer
+  than 64 groups have been taken and not yet passed to tbr_rot, counted at
+  the start of that cycle.
 * Records are offered in the order their groups were taken.
 
 We chose credit admission over a stall. A stall must reach every pipeline
@@ -73,8 +75,7 @@ high, and the rate assertions of the unit check them in every test. Its latency
 is 9 cycles in the large build and 8 in the small build, from the cycle an RE
 is issued to the cycle its record is offered.
 
-While ``i_rst_n`` is low, ``o_grp_ready``, ``o_qr_ready`` and ``o_re_ready``
-are low and both units drop every group and RE they hold. They take traffic
+While ``i_rst_n`` is low, ``o_grp_ready`` and ``o_re_ready`` are low and both units drop every group and RE they hold. They take traffic
 again in the first cycle after reset.
 
 Number formats
@@ -430,8 +431,10 @@ tbr_qr
   reads the pivot column out first and then the others in index order, and
   streams them through 59 stages: the pre-rotation, 4 levels of 14
   micro-rotation stages, the renormalization, and the side value with the
-  row retirement. The last step has no key pipeline and starts its reads as
-  soon as its pivot column is written.
+  row retirement. The last step has no key pipeline. Its one candidate is
+  the pivot, and it starts its reads once all 8 columns of the group are
+  written, at a fixed offset from the group's first column, so its latency
+  does not depend on where the pivot arrives.
 * Each micro-rotation stage is a ``tbr_qr_cordic`` with the rows, pairs and
   width of its level. It latches the pivot's directions as the pivot passes,
   and the columns behind it use them. A rotating row spends one add per part

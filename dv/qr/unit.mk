@@ -41,7 +41,7 @@ test-qr: $(BUILD)/qr/large/Vtbr_qr_tb $(BUILD)/qr/small/Vtbr_qr_tb
 	@status=0; for b in large small; do for s in $(QR_SEEDS); do \
 	  log=$(BUILD)/qr/$$b-$$s.log; \
 	  $(BUILD)/qr/$$b/Vtbr_qr_tb +verilator+rand+reset+2 +seed=$$s $(QR_ARGS) > $$log 2>&1; \
-	  rc=$$?; echo "tbr_qr bench, $$b build, seed $$s:"; grep -v "^ " $$log | tail -19 | head -16; \
+	  rc=$$?; echo "tbr_qr bench, $$b build, seed $$s:"; grep -v "^ " $$log | tail -20 | head -17; \
 	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || status=1; \
 	done; done; exit $$status
 
@@ -59,4 +59,18 @@ $(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
 	$(VERILATOR) $(QR_FLAGS) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/qr/small $(QR_RTL) \
 	  $(QR_TB) $(abspath $(QR_LIB)) -o Vtbr_qr_tb
 
-UNIT_TESTS += test-qr
+# Near-zero 1024-QAM channels (entries of about 1 LSB, sigma squared under
+# 41), where the forward sigma G check is tightest. The bench is built in a
+# folder of its own, because make test runs this target beside test-qr.
+QR_TINY := $(BUILD)/qr-tiny
+
+.PHONY: test-qr-tiny
+test-qr-tiny:
+	@$(MAKE) --no-print-directory BUILD=$(QR_TINY) $(QR_TINY)/qr/large/Vtbr_qr_tb > $(QR_TINY).build.log 2>&1 || \
+	  { tail -20 $(QR_TINY).build.log; exit 1; }
+	@log=$(QR_TINY)/large-tiny.log; \
+	  $(QR_TINY)/qr/large/Vtbr_qr_tb +verilator+rand+reset+2 +seed=1 +tiny_groups=3000 > $$log 2>&1; \
+	  rc=$$?; echo "tbr_qr bench, large build, seed 1, 3000 tiny groups:"; grep -v "^ " $$log | tail -20 | head -17; \
+	  [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log
+
+UNIT_TESTS += test-qr test-qr-tiny

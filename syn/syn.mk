@@ -25,7 +25,7 @@ MACRO_OWNERS_tbr_irc := u_wait
 LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_disp:g_engine.u_srch g_engine.u_srch:u_disp \
   g_engine.u_srch:u_llr u_llr:g_engine.u_srch u_llr:u_disp u_egr:u_disp
 
-.PHONY: synth synth-engine-abstract synth-top-shell synth-unit synth-units pnr gate-check
+.PHONY: synth synth-engine-abstract synth-top-shell synth-unit synth-units pnr gate-netlist gate-check gate-smoke
 
 # STOCK FLOW
 # Arguments: work folder, top module, build. Our own make flags are dropped,
@@ -124,15 +124,44 @@ pnr:
 	$(call sta_check,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small,route)
 
 # GATE-LEVEL RESET CHECK
+# GATE_ARGS=+no_reset leaves reset deasserted, and the check must then fail.
 GATE_DIR = $(SYN_BUILD)/gate-$(UNIT)
 GATE_NETLIST = $(GATE_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 
-gate-check:
-	@test -f syn/$(UNIT)_gate_tb.sv || { echo "no gate-level testbench for $(UNIT)"; exit 1; }
+gate-netlist:
 	@mkdir -p $(GATE_DIR)
-	$(call orfs,$(GATE_DIR),$(UNIT),small) synth
+	$(call orfs,$(GATE_DIR),$(UNIT),small) synth > $(GATE_DIR)/synth.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/synth.log; exit 1; }
+
+gate-check: gate-netlist
+	@test -f syn/$(UNIT)_gate_tb.sv || { echo "no gate-level testbench for $(UNIT)"; exit 1; }
 	$(IVERILOG) -g2012 -o $(GATE_DIR)/gate_tb.vvp -s $(UNIT)_gate_tb \
 	  -DTBR_BUILD_SMALL rtl/tbr_pkg.sv syn/$(UNIT)_gate_tb.sv syn/tbr_fakeregfile.v $(GATE_NETLIST) $(GATE_CELLS)
-	$(VVP) -n $(GATE_DIR)/gate_tb.vvp | tee $(GATE_DIR)/gate_check.log
+	$(VVP) -n $(GATE_DIR)/gate_tb.vvp $(GATE_ARGS) | tee $(GATE_DIR)/gate_check.log
 	@grep -qx "GATE CHECK PASSED" $(GATE_DIR)/gate_check.log
+
+# GATE-LEVEL TOP-LEVEL TEST
+# One unit's small-build netlist stands in for its RTL inside the small
+# build's top-level testbench, which runs GATE_TEST against the model. The
+# netlist keeps the RTL's port names as flat vectors, so the top's by-name
+# connections still bind, and its inner modules carry their instance path in
+# their names, so they never clash with the RTL's.
+GATE_TEST ?= smoke
+GATE_SMOKE_DIR = $(BUILD)/gate-smoke/$(UNIT)
+GATE_DEFINE = TBR_GATE_$(shell echo $(UNIT) | tr a-z A-Z)
+
+gate-smoke: gate-netlist $(BUILD)/tb/libtbc.a
+	@mkdir -p $(GATE_SMOKE_DIR)
+	grep -vx rtl/$(UNIT).sv rtl/tbr_small.f > $(GATE_SMOKE_DIR)/files.f
+	rm -f $(GATE_SMOKE_DIR)/Vtbr_tb
+	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(GATE_SMOKE_DIR) --top-module tbr_tb \
+	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" -D$(GATE_DEFINE) \
+	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_NETLIST) syn/tbr_fakeregfile.v $(GATE_CELLS) \
+	  -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv -o Vtbr_tb > $(GATE_SMOKE_DIR)/build.log 2>&1 || \
+	  { grep -m20 '%Error' $(GATE_SMOKE_DIR)/build.log; tail -5 $(GATE_SMOKE_DIR)/build.log; exit 1; }
+	timeout $(TEST_TIMEOUT) $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$(GATE_TEST) +verilator+rand+reset+2 \
+	  > $(GATE_SMOKE_DIR)/$(GATE_TEST).log 2>&1 || true
+	@grep -m5 "^TEST \|^ERROR\|%Error" $(GATE_SMOKE_DIR)/$(GATE_TEST).log || \
+	  echo "no verdict in $(GATE_SMOKE_DIR)/$(GATE_TEST).log"
+	@grep -q "^TEST PASSED" $(GATE_SMOKE_DIR)/$(GATE_TEST).log

@@ -64,7 +64,8 @@ module tbr_egr_gate_tb;
     errors = 0;
 
     // Every flop and macro word starts unknown, and so does the payload.
-    rst_n = 1'b0;
+    // +no_reset skips the reset to show that the check can fail.
+    rst_n = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
     llr_valid = 1'b0;
     llr = 'x;
     epoch = '0;

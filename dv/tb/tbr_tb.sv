@@ -643,8 +643,13 @@ module tbr_tb;
   bit window_full[$];  // a carrier held every reorder slot but one, by measured cycle
   bit engine_loaded[$];  // an engine was loaded, by measured cycle
 
+  // An engine netlist has no such net, so the figure reads zero there
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine_probe
+`ifdef TBR_GATE_TBR_SRCH
+    assign result_wait[e] = 1'b0;
+`else
     assign result_wait[e] = dut.g_engine[e].u_srch.result_wait;
+`endif
   end
 
   function automatic void disp_leave(int c, int now);

@@ -254,21 +254,108 @@ the gap opens between estimate and extraction. The run predates the 10 ps
 hold repair margin now in ``syn/config.mk``, which alone does not close 31 ps.
 The latency figure is a known issue of the constraints and is not yet fixed.
 
-Gate-level reset check
-----------------------
+Gate-level simulation
+---------------------
 
-``make gate-check UNIT=tbr_egr`` simulates the synthesized small-build netlist
-of tbr_egr in Icarus Verilog with the ASAP7 cell models. Every flop and macro
-word starts unknown. The testbench holds reset for four cycles with the
-handshake inputs low and the record payload unknown, then checks for 64
-cycles that the handshakes, abort status, slot returns and counter events are
-known, and that no output beat appears. The fakeregfile macros use our own
-model (``syn/tbr_fakeregfile.v``), because the platform's Verilog model has
-single-port pins that do not match the liberty view.
+We simulate the small-build netlist of one unit at a time, as the flow's
+synthesis step writes it (``make gate-netlist UNIT=<unit>``, in
+``build/syn/gate-<unit>``), with the platform's ASAP7 cell models. The
+fakeregfile macros use our own model (``syn/tbr_fakeregfile.v``), because the
+platform's Verilog model has single-port pins that do not match the liberty
+view. Its array starts unknown.
 
-``make gate-check UNIT=tbr_egr`` passes. The check also fails as it should
-when the reset is never asserted, since every control output then stays
-unknown.
+Reset check
+~~~~~~~~~~~
+
+``make gate-check UNIT=<unit>`` runs the netlist in Icarus Verilog under its
+own testbench (``syn/<unit>_gate_tb.sv``). Every flop and macro word starts
+unknown. The testbench holds reset for four cycles with every valid input
+low, every ready input high and every payload input unknown. It then checks
+for 64 cycles that every control output is known and that no output valid,
+pop, count, event or interrupt is asserted. Payload outputs are qualified by their valids and
+may stay unknown.
+
+========  =============================================================================  =======
+Unit      Control outputs checked                                                        Result
+========  =============================================================================  =======
+tbr_cmd   APB ready and error, queue valid bits and job index, epochs, abort, interrupt  pass
+tbr_ing   TREADY, descriptor pop, abort done, framing counts, group and RE valids        pass
+tbr_irc   Group and RE readies and valids, pivot flag                                    not run
+tbr_qr    Group ready, decomposition valid                                               not run
+tbr_rot   Decomposition and RE readies, lattice valid                                    pass
+tbr_disp  Lattice ready, engine load valids, bypass valid                                pass
+tbr_srch  Load ready, result valid                                                       pass
+tbr_llr   Result and bypass readies, refund valid, LLR valid                             pass
+tbr_egr   LLR ready, abort done, slot returns, event counts, TVALID                      pass
+========  =============================================================================  =======
+
+With ``GATE_ARGS=+no_reset`` the testbench never asserts reset, so the check
+must fail. We ran that case once on every unit that passes, and each run
+failed with control outputs unknown in every cycle.
+
+The check of tbr_irc has not run. Its netlist holds 1,084,235 cells, and
+Icarus stopped with an allocation failure after 55 seconds of compilation
+under a 5 GB limit, which we set to protect the other jobs on the machine.
+At the 834 MB that tbr_rot's 76,755 cells took, it would need about 12 GB.
+tbr_qr has no netlist yet. Its synthesis was stopped early to free memory
+for the other jobs, and at the unit level of the large build it takes over
+two hours.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+``make gate-smoke UNIT=<unit>`` puts one unit's netlist in place of its RTL
+inside the small build's top-level testbench and runs ``smoke`` against the
+C model (``GATE_TEST`` selects another test). It removes the unit's own file
+from ``rtl/tbr_small.f``, adds the netlist and the cell models, and builds
+``dv/tb/tbr_tb.sv`` with Verilator as the top-level tests are built, with
+random initial state and assertions on but without coverage. The netlist
+keeps the RTL's port names as flat vectors of the same widths, so the top's
+by-name connections bind, and Verilator reports no width or pin warning on
+them. The netlist's inner modules carry their instance path in their names
+and never clash with RTL modules. Verilator 5.052 runs the sequential UDPs of
+the cell models as they are.
+
+The testbench reads one net inside each engine (``result_wait``) for a
+figure that no check uses. With the engine's netlist in place
+(``TBR_GATE_TBR_SRCH``) that figure reads zero.
+
+We swap one unit at a time because the whole small-build netlist is out of
+reach here. tbr_irc alone maps to 1,084,235 cells in the small build, and
+Verilator took 30 minutes to build the testbench around the 76,755 cells of
+tbr_rot.
+
+Measured with ``make gate-smoke`` (``JOBS=2``, on a machine shared with other
+jobs, so the build times are only a guide):
+
+========  =======================  =============  =============================================
+Unit      Cells                    Build (min)    Result
+========  =======================  =============  =============================================
+tbr_cmd   4,946                    4.5            pass, 739 cycles
+tbr_ing   28,293                   10.2           pass, 739 cycles
+tbr_egr   7,271 and 3 macros       6.8            pass, 739 cycles
+tbr_disp  13,698 and 3 macros      9.2            pass, 739 cycles
+tbr_llr   60,006                   18.6           pass, 739 cycles
+tbr_rot   76,755 and 8 macros      29.8           fail, ``a_sc_order`` of tbr_disp at cycle 280
+tbr_srch  94,471 per engine                       not finished
+tbr_irc   1,084,235 and 18 macros                 not run
+tbr_qr                                            not run
+========  =======================  =============  =============================================
+
+Every passing run takes the same number of cycles, and the testbench
+compares every output beat with the model's and checks the counters and the
+interrupt at the end.
+
+The tbr_rot run fails the same way under every initial state we tried (all
+zeros, all ones, and random under three seeds). An RE reaches tbr_disp out
+of subcarrier order at cycle 280, and the ``a_sc_order`` assertion of
+tbr_disp stops the test. The cause is not yet known.
+
+tbr_irc and tbr_qr have no top-level result. The tbr_irc netlist took 1 hour
+37 minutes of Yosys, and we did not build a testbench around its 1.08 million
+cells, because the tbr_rot build needed 1.9 GB for 77,000 cells and this
+machine's memory was shared with other long jobs. tbr_qr was not
+synthesized, as described below.
 
 Not run
 -------
@@ -277,5 +364,5 @@ Not run
   above.
 - ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
   than tbr_cmd.
-- The synthesized netlist in a top-level test. Only the reset check of one
-  unit is run at gate level.
+- ``make gate-check`` on tbr_irc and tbr_qr, and ``make gate-smoke`` on
+  tbr_irc and tbr_qr, as described under gate-level simulation.

@@ -84,6 +84,10 @@ module tbr_egr_gate_tb;
         $display("ERROR cycle %0d after reset: output beat with no input", cycle);
         errors++;
       end
+      if (slot_free !== '0 || events !== '0) begin
+        $display("ERROR cycle %0d after reset: slot returned or event counted with no input", cycle);
+        errors++;
+      end
     end
 
     if (errors == 0) $display("GATE CHECK PASSED");

@@ -342,14 +342,24 @@ tbr_irc   1,084,235 and 18 macros                 not run
 tbr_qr                                            not run
 ========  =======================  =============  =============================================
 
-Every passing run takes the same number of cycles, and the testbench
+Every passing run takes 739 cycles, as the RTL build of the same testbench
+does (``make tb-small COVERAGE=0``, then ``+TEST=smoke``). The testbench
 compares every output beat with the model's and checks the counters and the
 interrupt at the end.
 
 The tbr_rot run fails the same way under every initial state we tried (all
 zeros, all ones, and random under three seeds). An RE reaches tbr_disp out
 of subcarrier order at cycle 280, and the ``a_sc_order`` assertion of
-tbr_disp stops the test. The cause is not yet known.
+tbr_disp stops the test. ``random`` and ``abort`` stop on the same
+assertion, and ``regs`` passes. We then compared the tbr_rot netlist with
+its RTL in Verilator under random records and stalls, in a one-off bench
+that no make target runs. The first lattice record already differs
+(``pos.sc`` reads 3384 where the RTL gives 3884). The RE wait buffer, the
+head FIFO and the output FIFO of the same netlist, each driven alone with
+random data in Icarus, return every word they were given. The fault
+therefore lies in tbr_rot's own logic as synthesized, and it is not yet
+found. The large-build tbr_rot netlist timed above comes from the same RTL
+and flow, so it may carry the same fault.
 
 tbr_irc and tbr_qr have no top-level result. The tbr_irc netlist took 1 hour
 37 minutes of Yosys, and we did not build a testbench around its 1.08 million

@@ -337,7 +337,7 @@ tbr_egr   7,271 and 3 macros       6.8            pass, 739 cycles
 tbr_disp  13,698 and 3 macros      9.2            pass, 739 cycles
 tbr_llr   60,006                   18.6           pass, 739 cycles
 tbr_rot   76,755 and 8 macros      29.8           fail, ``a_sc_order`` of tbr_disp at cycle 280
-tbr_srch  94,471 per engine                       not finished
+tbr_srch  94,471 per engine        41.5           not finished, see below
 tbr_irc   1,084,235 and 18 macros                 not run
 tbr_qr                                            not run
 ========  =======================  =============  =============================================
@@ -356,10 +356,15 @@ its RTL in Verilator under random records and stalls, in a one-off bench
 that no make target runs. The first lattice record already differs
 (``pos.sc`` reads 3384 where the RTL gives 3884). The RE wait buffer, the
 head FIFO and the output FIFO of the same netlist, each driven alone with
-random data in Icarus, return every word they were given. The fault
-therefore lies in tbr_rot's own logic as synthesized, and it is not yet
-found. The large-build tbr_rot netlist timed above comes from the same RTL
+random data in Icarus, return every word they were given. A trace of the
+comparison shows the head record equal on both sides, so the fault lies
+after the head FIFO, in the control pipeline or the record assembly as
+synthesized, and it is not yet found. The large-build tbr_rot netlist timed above comes from the same RTL
 and flow, so it may carry the same fault.
+
+The tbr_srch run built in 41.5 minutes (6.4 GB in Verilator, four engine
+netlists) and had simulated for 11 minutes without a verdict when we
+recorded these results, so it is listed as not finished.
 
 tbr_irc and tbr_qr have no top-level result. The tbr_irc netlist took 1 hour
 37 minutes of Yosys, and we did not build a testbench around its 1.08 million
@@ -376,3 +381,4 @@ Not run
   than tbr_cmd.
 - ``make gate-check`` on tbr_irc and tbr_qr, and ``make gate-smoke`` on
   tbr_irc and tbr_qr, as described under gate-level simulation.
+- ``make gate-smoke UNIT=tbr_srch`` to its end.

@@ -363,8 +363,9 @@ synthesized, and it is not yet found. The large-build tbr_rot netlist timed abov
 and flow, so it may carry the same fault.
 
 The tbr_srch run built in 41.5 minutes (6.4 GB in Verilator, four engine
-netlists) and had simulated for 11 minutes without a verdict when we
-recorded these results, so it is listed as not finished.
+netlists), and the target's limit (``TEST_TIMEOUT``, 900 seconds) stopped
+the simulation before it printed anything, so it is listed as not
+finished.
 
 tbr_irc and tbr_qr have no top-level result. The tbr_irc netlist took 1 hour
 37 minutes of Yosys, and we did not build a testbench around its 1.08 million

@@ -64,7 +64,8 @@ module tbr_egr_gate_tb;
     errors = 0;
 
     // Every flop and macro word starts unknown, and so does the payload.
-    rst_n = 1'b0;
+    // +no_reset skips the reset to show that the check can fail.
+    rst_n = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
     llr_valid = 1'b0;
     llr = 'x;
     epoch = '0;
@@ -81,6 +82,10 @@ module tbr_egr_gate_tb;
       check_known($sformatf("cycle %0d after reset", cycle));
       if (m_tvalid === 1'b1) begin
         $display("ERROR cycle %0d after reset: output beat with no input", cycle);
+        errors++;
+      end
+      if (slot_free !== '0 || events !== '0) begin
+        $display("ERROR cycle %0d after reset: slot returned or event counted with no input", cycle);
         errors++;
       end
     end

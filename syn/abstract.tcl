@@ -1,5 +1,4 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+source [file join [file dirname [info script]] sta.tcl]
 
 # OUTLINE
 # The model must describe the synthesized netlist, so nothing is repaired or

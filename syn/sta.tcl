@@ -39,13 +39,15 @@ foreach entry [env_var_or_empty TBR_BLOCK_SUMMARIES] {
   set handle [open $file]
   set figures [dict create]
   foreach line [split [read $handle] "\n"] {
-    if { [llength $line] == 2 } {
-      dict set figures {*}$line
+    if { [regexp {^(\S+) (.*)$} $line -> key value] } {
+      dict set figures $key $value
     }
   }
   close $handle
   dict set block_figures $name $figures
-  if { [dict get $figures result] != "PASS" } {
+  if { ![dict exists $figures result] } {
+    lappend failures "no verdict for block $name"
+  } elseif { [dict get $figures result] != "PASS" } {
     lappend failures "block $name fails its own check"
   }
 }
@@ -155,15 +157,19 @@ proc group_by_part { pins } {
 }
 
 proc record_worst { kind label args } {
-  set ends [find_timing_paths -corner WC -path_delay max -group_path_count 1 \
-              -endpoint_path_count 1 -sort_by_slack {*}$args]
-  if { [llength $ends] == 0 } {
-    return 0
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {setup max hold min} {
+      set ends [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 \
+                  -endpoint_path_count 1 -sort_by_slack {*}$args]
+      if { [llength $ends] == 0 } {
+        return 0
+      }
+      set worst [lindex $ends 0]
+      record "${kind}_${check}_slack $label $corner" [format %.1f [get_property $worst slack]]
+      record "${kind}_${check}_from $label $corner" [get_full_name [get_property $worst startpoint]]
+      record "${kind}_${check}_to $label $corner" [get_full_name [get_property $worst endpoint]]
+    }
   }
-  set worst [lindex $ends 0]
-  record "${kind}_slack $label WC" [format %.1f [get_property $worst slack]]
-  record "${kind}_from $label WC" [get_full_name [get_property $worst startpoint]]
-  record "${kind}_to $label WC" [get_full_name [get_property $worst endpoint]]
   return 1
 }
 
@@ -188,7 +194,7 @@ dict for {name insts} $block_insts {
 
 set part_ends [group_by_part [concat [all_registers -data_pins] $block_ends]]
 foreach part [lsort [dict keys $part_ends]] {
-  record_worst part_setup $part -to [dict get $part_ends $part]
+  record_worst part $part -to [dict get $part_ends $part]
 }
 
 # PATHS BETWEEN UNITS
@@ -201,7 +207,7 @@ foreach link [env_var_or_empty TBR_LINKS] {
   lassign [split $link :] from to
   if { ![dict exists $part_starts $from] || ![dict exists $part_ends $to] } {
     lappend failures "no registers for link $link"
-  } elseif { ![record_worst link_setup $link -from [dict get $part_starts $from] \
+  } elseif { ![record_worst link $link -from [dict get $part_starts $from] \
                  -to [dict get $part_ends $to]] } {
     lappend failures "no path for link $link"
   }

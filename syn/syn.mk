@@ -16,16 +16,19 @@ SYN_UNITS := tbr_srch tbr_irc tbr_qr tbr_rot tbr_llr tbr_disp tbr_egr tbr_ing tb
 SYN_AREA_UNITS := tbr_qr tbr_irc
 
 # RAM wrappers that must land on fakeregfile macros, per synthesized top
-MACRO_OWNERS_tbr_top := u_egr u_rot*u_wait u_irc*u_wait
+MACRO_OWNERS_tbr_top := u_egr u_rot*u_wait
 MACRO_OWNERS_tbr_egr := g_carrier
 MACRO_OWNERS_tbr_rot := u_wait
 MACRO_OWNERS_tbr_irc := u_wait
 
-# Unit pairs, sender first, whose worst path the whole-design summary records
-LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_disp:g_engine.u_srch g_engine.u_srch:u_disp \
-  g_engine.u_srch:u_llr u_llr:g_engine.u_srch u_llr:u_disp u_egr:u_disp
+# Unit pairs, sender first, whose worst paths the whole-design summary records
+LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_ing:u_irc u_irc:u_ing u_irc:u_cmd \
+  u_irc:u_qr u_qr:u_irc u_irc:u_rot u_rot:u_irc u_qr:u_rot u_rot:u_qr u_rot:u_disp u_disp:u_rot \
+  u_cmd:u_disp u_disp:g_engine.u_srch g_engine.u_srch:u_disp u_cmd:g_engine.u_srch \
+  g_engine.u_srch:u_llr u_llr:g_engine.u_srch u_cmd:u_llr u_disp:u_llr u_llr:u_disp \
+  u_llr:u_egr u_egr:u_llr u_cmd:u_egr u_egr:u_cmd u_egr:u_disp
 
-.PHONY: synth synth-engine-abstract synth-top-shell synth-unit synth-units pnr gate-check
+.PHONY: synth synth-top-shell synth-unit synth-units pnr gate-check
 
 # STOCK FLOW
 # Arguments: work folder, top module, build. Our own make flags are dropped,
@@ -55,40 +58,59 @@ endef
 # FULL-SIZE SYNTHESIS
 # Every unit is synthesized on its own, as by synth-unit and in the same
 # folder, and the top is synthesized with the units as black boxes. The
-# netlists are then linked by module name and timed together. The engine
-# enters as an abstract view made from its netlist, because sixteen linked
-# engine netlists would need about 12 GB in OpenROAD at one corner.
+# netlists are then linked by module name and timed together. The engine,
+# tbr_qr and tbr_irc enter as abstract views made from their own netlists,
+# because with their real logic the linked design does not fit in memory
+# (4.6 million cells, stopped at 23.1 GB before timing).
 part_netlist = $(abspath $(SYN_BUILD))/large-$(1)/results/asap7/$(1)/base/1_2_yosys.v
+view_dir = $(abspath $(SYN_BUILD))/large-$(1)/abstract
 TOP_RESULTS = $(abspath $(SYN_BUILD))/large/results/asap7/tbr_top/base
-ENGINE_DIR = $(SYN_BUILD)/large-tbr_srch
-ABSTRACT_DIR = $(abspath $(ENGINE_DIR))/abstract
-LINKED_UNITS := $(filter-out tbr_srch,$(SYN_UNITS))
-ENGINE_VIEWS = TBR_BLOCK_LEFS=$(ABSTRACT_DIR)/tbr_srch.lef \
-  TBR_BLOCK_LIBS_WC=$(ABSTRACT_DIR)/tbr_srch_WC.lib TBR_BLOCK_LIBS_BC=$(ABSTRACT_DIR)/tbr_srch_BC.lib \
-  TBR_BLOCK_SUMMARIES=tbr_srch=$(abspath $(ENGINE_DIR))/synth.summary
+BLOCK_UNITS := tbr_qr tbr_irc tbr_srch
+LINKED_UNITS := $(filter-out $(BLOCK_UNITS),$(SYN_UNITS))
+BLOCK_VIEWS = TBR_BLOCK_LEFS="$(foreach unit,$(BLOCK_UNITS),$(call view_dir,$(unit))/$(unit).lef)" \
+  TBR_BLOCK_LIBS_WC="$(foreach unit,$(BLOCK_UNITS),$(call view_dir,$(unit))/$(unit)_WC.lib)" \
+  TBR_BLOCK_LIBS_BC="$(foreach unit,$(BLOCK_UNITS),$(call view_dir,$(unit))/$(unit)_BC.lib)" \
+  TBR_BLOCK_SUMMARIES="$(foreach unit,$(BLOCK_UNITS),$(unit)=$(abspath $(SYN_BUILD))/large-$(unit)/synth.summary)"
 
-# The top shell keeps the units' local parameters on its black-box instances,
-# and OpenSTA's Verilog reader refuses a named parameter override, so the
-# overrides are dropped before linking. The units have no parameter ports.
+.PHONY: synth-link synth-abstract
+
 synth:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SYN_JOBS) \
-	  synth-engine-abstract $(addprefix synth-part-,$(LINKED_UNITS)) synth-top-shell
-	perl -0pe 's/ #\(\n(?:[ \t]*\.\w+\([^()\n]*\),?\n)*[ \t]*\) / /g' $(TOP_RESULTS)/1_2_yosys.v | \
-	  cat - $(foreach unit,$(LINKED_UNITS),$(call part_netlist,$(unit))) > $(TOP_RESULTS)/1_2_linked.v
-	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth,1_2_linked.v,$(ENGINE_VIEWS))
+	  $(addprefix synth-block-,$(BLOCK_UNITS)) $(addprefix synth-part-,$(LINKED_UNITS)) synth-top-shell
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-link
 
 synth-part-%:
 	@mkdir -p $(SYN_BUILD)/large-$*
 	$(call orfs,$(SYN_BUILD)/large-$*,$*,large) $(call part_netlist,$*) \
 	  > $(SYN_BUILD)/large-$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/large-$*/synth.log; exit 1; }
 
-# The engine's own timing check comes first, then its views
-synth-engine-abstract:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=tbr_srch
-	@mkdir -p $(ABSTRACT_DIR)
-	$(call orfs,$(ENGINE_DIR),tbr_srch,large) run RUN_SCRIPT=$(CURDIR)/syn/abstract.tcl \
-	  RUN_LOG_NAME_STEM=abstract TBR_ABSTRACT_DIR=$(ABSTRACT_DIR) > $(ENGINE_DIR)/abstract.log 2>&1 || \
-	  { tail -20 $(ENGINE_DIR)/abstract.log; exit 1; }
+synth-block-%: synth-part-%
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-abstract UNIT=$*
+
+# The unit's own check and its views come from one OpenROAD run on the
+# existing netlist, so tbr_qr's 3 million cells are read once. A unit that
+# fails its check still gets its views, so that its links are timed, and the
+# linked run then fails on the unit's summary.
+synth-abstract:
+	rm -rf $(call view_dir,$(UNIT)) $(SYN_BUILD)/large-$(UNIT)/synth.summary
+	@mkdir -p $(call view_dir,$(UNIT))
+	$(call orfs,$(SYN_BUILD)/large-$(UNIT),$(UNIT),large) run RUN_SCRIPT=$(CURDIR)/syn/abstract.tcl \
+	  RUN_LOG_NAME_STEM=abstract TBR_STAGE=synth TBR_NETLIST=1_2_yosys.v \
+	  TBR_SUMMARY=$(abspath $(SYN_BUILD))/large-$(UNIT)/synth.summary \
+	  TBR_MACRO_OWNERS="$(MACRO_OWNERS_$(UNIT))" TBR_ABSTRACT_DIR=$(call view_dir,$(UNIT)) \
+	  > $(SYN_BUILD)/large-$(UNIT)/abstract.log 2>&1 || { tail -20 $(SYN_BUILD)/large-$(UNIT)/abstract.log; exit 1; }
+	@cat $(SYN_BUILD)/large-$(UNIT)/synth.summary
+	@for view in $(UNIT).lef $(UNIT)_WC.lib $(UNIT)_BC.lib; do \
+	  test -s $(call view_dir,$(UNIT))/$$view || { echo "no $$view for $(UNIT)"; exit 1; }; \
+	done
+
+# The top shell keeps the units' local parameters on its black-box instances,
+# and OpenSTA's Verilog reader refuses a named parameter override, so the
+# overrides are dropped before linking. The units have no parameter ports.
+synth-link:
+	perl -0pe 's/ #\(\n(?:[ \t]*\.\w+\([^()\n]*\),?\n)*[ \t]*\) / /g' $(TOP_RESULTS)/1_2_yosys.v | \
+	  cat - $(foreach unit,$(LINKED_UNITS),$(call part_netlist,$(unit))) > $(TOP_RESULTS)/1_2_linked.v
+	$(call sta_check,$(SYN_BUILD)/large,tbr_top,large,synth,1_2_linked.v,$(BLOCK_VIEWS))
 
 # Flat, because the flow cannot weigh a black box when it keeps hierarchy
 synth-top-shell:

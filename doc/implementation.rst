@@ -70,47 +70,6 @@ area. tbr_irc maps to 129,695 um2 with it and to 97,565 um2 with the speed
 script, about a third more, and it meets timing either way (+557 ps and
 +646 ps at the slow corner).
 
-``make synth`` covers the whole large build. The slang front end gives every
-instance its own module, so a single flow run would synthesize sixteen copies
-of the engine. Such a run was stopped after 33 minutes, still in the coarse
-pass. Instead we synthesize every unit on its own, in the folder and with the
-settings of ``make synth-unit``, four units at a time (``SYN_JOBS``). The top
-is synthesized flat with all units as black boxes. The netlists are then
-concatenated, linked by module name and timed by OpenROAD as one flat design,
-so every path between units is timed with the real logic on both sides. The
-top shell keeps the units' local parameters on its black-box instances, and
-OpenSTA's Verilog reader refuses a named parameter override, so the overrides
-are removed before linking. No unit has a parameter port.
-
-The engine is the exception. Its netlist first passes its own check, as in
-``make synth-unit UNIT=tbr_srch``, and ``syn/abstract.tcl`` then writes an
-abstract view of it: a timing model per corner (``write_timing_model``) and a
-LEF outline. Nothing in the netlist is repaired or moved for this. The sixteen
-engine instances in the top are timed through that view. Linking sixteen
-engine netlists instead would need about 11.7 GB in OpenROAD for one corner
-(0.73 GB per instance, measured with four), which this machine cannot spare.
-The summary adds the engine's cells, flops and macros sixteen times over, and
-the run fails if the engine fails its own check.
-
-Besides the unit figures, the whole-design summary records the worst setup
-path into each unit and of each link below. An engine instance counts as a
-register here, with its clock pin as start point and its inputs as end
-points. A link without registers on either side, or without a timed path,
-fails the run.
-
-======================================  ==========================================
-Link (sender to receiver)               Signals
-======================================  ==========================================
-``u_cmd`` to ``u_ing``                  Descriptor view, epochs, abort
-``u_ing`` to ``u_cmd``                  Descriptor pop, framing counts
-``u_disp`` to ``g_engine.u_srch``       Search record broadcast, load valid
-``g_engine.u_srch`` to ``u_disp``       Load ready
-``g_engine.u_srch`` to ``u_llr``        Results into the 17-way selection
-``u_llr`` to ``g_engine.u_srch``        Result ready
-``u_llr`` to ``u_disp``                 Refund
-``u_egr`` to ``u_disp``                 Slot free
-======================================  ==========================================
-
 Measured with ``make synth-unit`` for each unit (large build, slack in ps,
 "internal" is register to register only):
 
@@ -190,27 +149,128 @@ tbr_disp holds fourteen.
 Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` has synthesized every part of the large build but has not
-timed the linked design, because the timing run does not fit in this
-machine's 23.5 GB. Its fourth attempt synthesized every unit with the
-settings above, the top shell and the engine's abstract view. tbr_llr was
-synthesized again in the same folder after its selection was registered,
-and the target was then run again to link and time. OpenROAD read the
-linked netlist of about 4.6 million cells (tbr_qr 3.0 million, tbr_irc 1.1
-million), linked it in 173 seconds, and was stopped at 23.1 GB resident,
-before any path was timed. The earlier attempts stopped on tbr_llr, on
-tbr_irc and on tbr_qr as described here.
+``make synth`` covers the whole large build. The slang front end gives every
+instance its own module, so a single flow run would synthesize sixteen copies
+of the engine. Such a run was stopped after 33 minutes, still in the coarse
+pass. Instead we synthesize every unit on its own, in the folder and with the
+settings of ``make synth-unit``, four units at a time (``SYN_JOBS``). The top
+is synthesized flat with all units as black boxes. The netlists are then
+concatenated, linked by module name and timed by OpenROAD as one design. The
+top shell keeps the units' local parameters on its black-box instances, and
+OpenSTA's Verilog reader refuses a named parameter override, so the overrides
+are removed before linking. No unit has a parameter port.
 
-The way forward is to time tbr_qr, and if needed tbr_irc, through abstract
-views made from their own netlists, as the engine already is. The paths
-between units are then timed with the real logic of every other unit and
-the timing models of those blocks.
+Linked with the real logic of every unit, the design holds about 4.6 million
+cells, and OpenROAD was stopped at 23.1 GB resident, the whole of this
+machine's memory, before it timed a path. The three largest units therefore
+enter as abstract views made from their own netlists: the engine (sixteen
+instances of 150,000 cells), tbr_qr (3.0 million cells) and tbr_irc (1.1
+million). tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_llr and tbr_egr are linked
+with their real logic, so a path between two of them is timed gate by gate.
 
-Two faults in the linking step had never been reached before this attempt
-and are fixed. OpenSTA refused the parameter overrides of the top shell, as
-described above. The timing script also matched the escaped names of the
-engine instances (``g_engine\[0\].u_srch``) against plain ones, so every
-engine link would have reported no registers.
+The work is split into three targets, which can also be run alone on
+existing netlists:
+
+============================================  ==================================================
+Target                                        Run
+============================================  ==================================================
+``make synth``                                Every part, the three views, then ``synth-link``
+``make synth-abstract UNIT=<unit>``           One unit's own check and its views
+``make synth-link``                           Linking and timing of the netlists and views
+============================================  ==================================================
+
+``make synth-abstract`` reads the unit's netlist once. It runs the same
+check as ``make synth-unit`` and writes the same summary, and
+``syn/abstract.tcl`` then writes a timing model per corner
+(``write_timing_model``) and a LEF outline taken from a bare floorplan.
+Nothing in the netlist is repaired or moved. The model holds the setup and
+hold checks from each input to the first registers, the delay from the clock
+to each output, and the delay of every path that crosses the unit without a
+register. Paths between two registers of the unit are judged by its own
+check alone. The model carries no clock latency, because the top carries
+the 100 ps of the constraints. A unit that fails its own check still gets
+its views, so that its links are timed, and the linked run then fails on
+that unit's summary. The linked summary adds the cells, flops and macros of
+each view once per instance, and the macro check of the top covers only the
+linked units (tbr_irc checks its own wait buffer).
+
+The linked summary gives, for each link below, the worst setup and hold path
+from a register of the sender to a register of the receiver at both
+corners, and the same for the paths into each unit. A unit that enters as a
+view counts as one register here, with its clock pin as the start point and
+its inputs as end points, so a path that starts in a view starts at one of
+its outputs. A link without registers on either side, or without a timed
+path, fails the run. Hold is reported but not judged before placement, as
+for a single unit.
+
+======================================  ==========================================
+Link (sender to receiver)               Signals
+======================================  ==========================================
+``u_cmd`` to ``u_ing``                  Descriptor view, epochs, abort
+``u_ing`` to ``u_cmd``                  Descriptor pop, framing counts
+``u_ing`` to ``u_irc``                  Group and RE records
+``u_irc`` to ``u_ing``                  Group and RE ready
+``u_irc`` to ``u_cmd``                  Pivot flags
+``u_irc`` to ``u_qr``                   Whitened group record
+``u_qr`` to ``u_irc``                   Group ready
+``u_irc`` to ``u_rot``                  Whitened RE record
+``u_rot`` to ``u_irc``                  RE ready
+``u_qr`` to ``u_rot``                   QR record
+``u_rot`` to ``u_qr``                   QR ready
+``u_rot`` to ``u_disp``                 Rotated RE record (``lat_rec_t``)
+``u_disp`` to ``u_rot``                 Rotated RE ready
+``u_cmd`` to ``u_disp``                 Epochs
+``u_disp`` to ``g_engine.u_srch``       Search record broadcast, load valid
+``g_engine.u_srch`` to ``u_disp``       Load ready
+``u_cmd`` to ``g_engine.u_srch``        Epochs
+``g_engine.u_srch`` to ``u_llr``        Results into the 17-way selection
+``u_llr`` to ``g_engine.u_srch``        Result ready
+``u_cmd`` to ``u_llr``                  Epochs
+``u_disp`` to ``u_llr``                 Erased RE bypass
+``u_llr`` to ``u_disp``                 Refund
+``u_llr`` to ``u_egr``                  LLR record
+``u_egr`` to ``u_llr``                  LLR ready
+``u_cmd`` to ``u_egr``                  Epochs, abort
+``u_egr`` to ``u_cmd``                  Abort done, counter events
+``u_egr`` to ``u_disp``                 Slot free
+======================================  ==========================================
+
+Status of the linked timing
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make synth-link`` has not yet produced a verdict, so there is no
+whole-design figure. Two inputs are missing:
+
+- tbr_qr has no netlist. The synthesis of the previous tbr_qr was stopped
+  unfinished after 25 minutes in favour of the reworked unit, whose own
+  synthesis had not ended when these notes were last updated.
+- tbr_irc has a netlist but no views. ``make synth-abstract UNIT=tbr_irc``
+  read its 1.09 million cells into 4.2 GB and was stopped at 5.7 GB, still
+  timing the unit check, because the machine ran out of memory under other
+  jobs. The run needs an estimated 8 GB (the engine's run below scaled by
+  cell count).
+
+``make synth-abstract UNIT=tbr_srch`` passes. It took 318 seconds and
+1.37 GB, and its figures equal the tbr_srch row above. ``syn/sta.tcl`` and
+``syn/abstract.tcl`` were also exercised end to end on register stand-ins
+for the missing units, which checks the flow and nothing about timing.
+
+Every part except tbr_qr was synthesized from 05:28 on a machine loaded
+about three times over (load average 24 on 8 cores). The parts took 20
+minutes (tbr_srch), 48 minutes (tbr_rot), 1 hour 17 minutes (tbr_llr) and
+1 hour 34 minutes (tbr_irc) in Yosys, 3 to 10 minutes for each of the
+other units and half a minute for the top shell. The wall time of
+``make synth`` is therefore not measured. It cannot meet the aim of well
+under two hours while tbr_qr alone takes 2 hours 10 minutes in Yosys, as
+the previous tbr_qr did.
+
+Three faults in the linking step had never been reached by a run and are
+fixed. OpenSTA refused the parameter overrides of the top shell, as
+described above. The timing script matched the escaped names of the engine
+instances (``g_engine\[0\].u_srch``) against plain ones, so every engine
+link would have reported no registers. It also read only two-word lines of
+a view's summary, so the verdict of a unit that fails its own check was
+never read and the linked run would have stopped instead of failing on it.
 
 The two earlier ``make synth-unit UNIT=tbr_irc`` runs did not fail on the
 RTL:
@@ -273,8 +333,8 @@ unknown.
 Not run
 -------
 
-- The timing step of ``make synth``, which ran out of memory as described
-  above.
+- ``make synth-link``, and ``make synth-abstract`` for tbr_qr and tbr_irc,
+  as described under Whole-design synthesis.
 - ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
   than tbr_cmd.
 - The synthesized netlist in a top-level test. Only the reset check of one

@@ -229,11 +229,13 @@ Link (sender to receiver)               Signals
 ``u_disp`` to ``u_llr``                 Erased RE bypass
 ``u_llr`` to ``u_disp``                 Refund
 ``u_llr`` to ``u_egr``                  LLR record
-``u_egr`` to ``u_llr``                  LLR ready
 ``u_cmd`` to ``u_egr``                  Epochs, abort
 ``u_egr`` to ``u_cmd``                  Abort done, counter events
 ``u_egr`` to ``u_disp``                 Slot free
 ======================================  ==========================================
+
+There is no link from ``u_egr`` to ``u_llr``. The LLR ready of tbr_egr is
+its reset alone, and reset paths are not timed before routing.
 
 Status of the linked timing
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -254,6 +256,45 @@ whole-design figure. Two inputs are missing:
 1.37 GB, and its figures equal the tbr_srch row above. ``syn/sta.tcl`` and
 ``syn/abstract.tcl`` were also exercised end to end on register stand-ins
 for the missing units, which checks the flow and nothing about timing.
+
+To look for faults between the units in hand, the timing step of
+``make synth-link`` was also run by hand on the linked netlist with the
+instances of ``u_irc`` and ``u_qr`` left out, the engine entering through
+its view. That run fails, as it must, on the nine links of those two units,
+and it found no path from ``u_egr`` to ``u_llr``, which led to the note
+above. Every other link meets setup at both corners (slack in ps, before
+placement, hold reported only):
+
+======================================  ========  ========  ========  ========
+Link                                    Setup WC  Setup BC  Hold WC   Hold BC
+======================================  ========  ========  ========  ========
+``u_cmd`` to ``u_ing``                  1690.2    2216.7    157.5     77.6
+``u_ing`` to ``u_cmd``                  1993.8    2368.9    111.6     54.7
+``u_rot`` to ``u_disp``                 1734.0    2262.5    119.5     31.1
+``u_disp`` to ``u_rot``                 2125.9    2428.8    243.5     120.0
+``u_cmd`` to ``u_disp``                 1401.4    1937.8    149.6     77.1
+``u_disp`` to ``g_engine.u_srch``       1849.2    2299.9    187.9     94.4
+``g_engine.u_srch`` to ``u_disp``       604.5     1023.2    1407.2    1302.0
+``u_cmd`` to ``g_engine.u_srch``        1636.2    2052.5    249.4     122.3
+``g_engine.u_srch`` to ``u_llr``        1445.5    1967.9    335.3     296.9
+``u_llr`` to ``g_engine.u_srch``        1527.9    2141.3    181.4     86.1
+``u_cmd`` to ``u_llr``                  2209.7    2480.0    277.0     134.9
+``u_disp`` to ``u_llr``                 2029.3    2384.8    130.2     64.6
+``u_llr`` to ``u_disp``                 1282.4    2025.6    160.8     76.3
+``u_llr`` to ``u_egr``                  1593.0    2235.2    110.1     26.9
+``u_cmd`` to ``u_egr``                  1119.1    1950.4    149.5     77.1
+``u_egr`` to ``u_cmd``                  1777.7    2264.4    163.0     78.7
+``u_egr`` to ``u_disp``                 2139.4    2440.1    198.2     94.1
+======================================  ========  ========  ========  ========
+
+The smallest link margin, 604.5 ps at WC, runs from the load ready of an
+engine (``g_engine[0].u_srch/o_load_ready``) into the pool of tbr_disp
+(``u_disp/g_carrier[1].u_pool/surplus_r[1]``). The smallest margin of the
+whole run, 171.0 ps at WC, starts at the APB input ``i_psel``, which carries
+the 40% input budget, and ends in the reorder buffer state of tbr_egr
+(``u_egr/g_carrier[1].u_lane/filled_r[126]``). The smallest hold figure,
+26.9 ps at BC from the output FIFO of tbr_llr into a reorder buffer macro of
+tbr_egr, comes before any clock tree or hold repair.
 
 Every part except tbr_qr was synthesized from 05:28 on a machine loaded
 about three times over (load average 24 on 8 cores). The parts took 20

@@ -26,7 +26,7 @@ LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_ing:u_irc u_irc:u_ing u_irc:u_cmd \
   u_irc:u_qr u_qr:u_irc u_irc:u_rot u_rot:u_irc u_qr:u_rot u_rot:u_qr u_rot:u_disp u_disp:u_rot \
   u_cmd:u_disp u_disp:g_engine.u_srch g_engine.u_srch:u_disp u_cmd:g_engine.u_srch \
   g_engine.u_srch:u_llr u_llr:g_engine.u_srch u_cmd:u_llr u_disp:u_llr u_llr:u_disp \
-  u_llr:u_egr u_egr:u_llr u_cmd:u_egr u_egr:u_cmd u_egr:u_disp
+  u_llr:u_egr u_cmd:u_egr u_egr:u_cmd u_egr:u_disp
 
 .PHONY: synth synth-top-shell synth-unit synth-units pnr gate-check
 

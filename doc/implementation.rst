@@ -240,22 +240,29 @@ its reset alone, and reset paths are not timed before routing.
 Status of the linked timing
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
+The views of the engine and of tbr_irc are made, and both units pass their
+own checks with the figures of their rows above:
+
+==========================================  =========  ========  =========
+Run                                         Cells      Wall      Peak
+==========================================  =========  ========  =========
+``make synth-abstract UNIT=tbr_srch``       149,726    318 s     1.37 GB
+``make synth-abstract UNIT=tbr_irc``        1,093,701  572 s     7.5 GB
+==========================================  =========  ========  =========
+
+An earlier try of the tbr_irc run was stopped at 5.7 GB, before its views,
+because the machine ran out of memory under other jobs. Its wall time
+depends on that load (load average 13 to 24 on 8 cores).
+
 ``make synth-link`` has not yet produced a verdict, so there is no
-whole-design figure. Two inputs are missing:
-
-- tbr_qr has no netlist. The synthesis of the previous tbr_qr was stopped
-  unfinished after 25 minutes in favour of the reworked unit, whose own
-  synthesis had not ended when these notes were last updated.
-- tbr_irc has a netlist but no views. ``make synth-abstract UNIT=tbr_irc``
-  read its 1.09 million cells into 4.2 GB and was stopped at 5.7 GB, still
-  timing the unit check, because the machine ran out of memory under other
-  jobs. The run needs an estimated 8 GB (the engine's run below scaled by
-  cell count).
-
-``make synth-abstract UNIT=tbr_srch`` passes. It took 318 seconds and
-1.37 GB, and its figures equal the tbr_srch row above. ``syn/sta.tcl`` and
-``syn/abstract.tcl`` were also exercised end to end on register stand-ins
-for the missing units, which checks the flow and nothing about timing.
+whole-design figure. The synthesis of the previous tbr_qr was stopped
+unfinished after 25 minutes in favour of the reworked unit. The reworked
+tbr_qr maps to 1,491,442 cells in 1 hour 15 minutes of Yosys and passes its
+own check (``make synth-unit UNIT=tbr_qr``, +1,367 ps at WC), and its views
+were still being made when these notes were last updated.
+``syn/sta.tcl`` and ``syn/abstract.tcl`` were also exercised end to end on
+register stand-ins for the missing units, which checks the flow and nothing
+about timing.
 
 To look for faults between the units in hand, the timing step of
 ``make synth-link`` was also run by hand on the linked netlist with the

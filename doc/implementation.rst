@@ -258,25 +258,32 @@ depends on that load (load average 13 to 24 on 8 cores).
 whole-design figure. The synthesis of the previous tbr_qr was stopped
 unfinished after 25 minutes in favour of the reworked unit. The reworked
 tbr_qr maps to 1,491,442 cells in 1 hour 15 minutes of Yosys and passes its
-own check (``make synth-unit UNIT=tbr_qr``, +1,367 ps at WC), and its views
-were still being made when these notes were last updated.
+own check (``make synth-unit UNIT=tbr_qr``, +1,367 ps at WC).
+``make synth-abstract UNIT=tbr_qr`` was stopped once at 7.7 GB, still in the
+unit check, when the machine ran short of memory, and its second run had
+not ended when these notes were last updated.
 ``syn/sta.tcl`` and ``syn/abstract.tcl`` were also exercised end to end on
 register stand-ins for the missing units, which checks the flow and nothing
 about timing.
 
 To look for faults between the units in hand, the timing step of
 ``make synth-link`` was also run by hand on the linked netlist with the
-instances of ``u_irc`` and ``u_qr`` left out, the engine entering through
-its view. That run fails, as it must, on the nine links of those two units,
-and it found no path from ``u_egr`` to ``u_llr``, which led to the note
-above. Every other link meets setup at both corners (slack in ps, before
-placement, hold reported only):
+instance of ``u_qr`` left out, the engine and tbr_irc entering through their
+views. That run fails, as it must, on the four links of tbr_qr. An earlier
+such run, with ``u_irc`` also left out, found no path from ``u_egr`` to
+``u_llr``, which led to the note above. Every other link meets setup at both
+corners (slack in ps, before placement, hold reported only):
 
 ======================================  ========  ========  ========  ========
 Link                                    Setup WC  Setup BC  Hold WC   Hold BC
 ======================================  ========  ========  ========  ========
 ``u_cmd`` to ``u_ing``                  1690.2    2216.7    157.5     77.6
 ``u_ing`` to ``u_cmd``                  1993.8    2368.9    111.6     54.7
+``u_ing`` to ``u_irc``                  1139.6    2053.6    92.7      18.7
+``u_irc`` to ``u_ing``                  2031.1    2188.4    277.5     250.8
+``u_irc`` to ``u_cmd``                  2564.9    2592.7    107.0     96.6
+``u_irc`` to ``u_rot``                  2196.7    2374.6    217.7     162.7
+``u_rot`` to ``u_irc``                  2247.4    2493.7    222.7     106.6
 ``u_rot`` to ``u_disp``                 1734.0    2262.5    119.5     31.1
 ``u_disp`` to ``u_rot``                 2125.9    2428.8    243.5     120.0
 ``u_cmd`` to ``u_disp``                 1401.4    1937.8    149.6     77.1
@@ -296,12 +303,117 @@ Link                                    Setup WC  Setup BC  Hold WC   Hold BC
 
 The smallest link margin, 604.5 ps at WC, runs from the load ready of an
 engine (``g_engine[0].u_srch/o_load_ready``) into the pool of tbr_disp
-(``u_disp/g_carrier[1].u_pool/surplus_r[1]``). The smallest margin of the
-whole run, 171.0 ps at WC, starts at the APB input ``i_psel``, which carries
-the 40% input budget, and ends in the reorder buffer state of tbr_egr
-(``u_egr/g_carrier[1].u_lane/filled_r[126]``). The smallest hold figure,
-26.9 ps at BC from the output FIFO of tbr_llr into a reorder buffer macro of
-tbr_egr, comes before any clock tree or hold repair.
+(``u_disp/g_carrier[1].u_pool/surplus_r[1]``). Into tbr_irc the worst path,
+1,139.6 ps at WC, runs from the RE FIFO read pointer of tbr_ing
+(``u_ing/u_out/g_lane[1].u_re_fifo/rd_ptr_r[0]``) to ``u_irc/i_grp_valid``.
+The smallest margin of the whole run, 171.0 ps at WC, starts at the APB
+input ``i_psel``, which carries the 40% input budget, and ends in the
+reorder buffer state of tbr_egr (``u_egr/g_carrier[1].u_lane/filled_r[126]``).
+The smallest link hold figure, 18.7 ps at BC from the group FIFO of tbr_ing
+into ``u_irc/i_grp[1000]``, comes before any clock tree or hold repair.
+
+The worst path of each link, setup at WC and hold at BC, runs as follows:
+
+- ``u_cmd`` to ``u_ing``: setup from ``u_cmd/sel_r[6]$_DFF_P_/Q`` to
+  ``u_ing/u_out/u_grp_fifo/mem_r[763]$_DFFE_PP_/D``, hold from
+  ``u_cmd/o_desc_view[57]$_DFFE_PP_/Q`` to ``u_ing/grp_in[1116]$_DFFE_PP_/D``.
+- ``u_ing`` to ``u_cmd``: setup from ``u_ing/o_framing_inc[1]$_SDFF_PN0_/Q`` to
+  ``u_cmd/cnt_framing_r[58]$_SDFF_PN0_/D``, hold from
+  ``u_ing/o_framing_inc[0]$_SDFF_PN0_/Q`` to
+  ``u_cmd/irq_status_r[1]$_SDFF_PN0_/D``.
+- ``u_ing`` to ``u_irc``: setup from
+  ``u_ing/u_out/g_lane[1].u_re_fifo/rd_ptr_r[0]$_SDFFE_PP0P_/Q`` to
+  ``u_irc/i_grp_valid``, hold from
+  ``u_ing/u_out/u_grp_fifo/mem_r[1000]$_DFFE_PP_/Q`` to ``u_irc/i_grp[1000]``.
+- ``u_irc`` to ``u_ing``: setup from ``u_irc/o_grp_ready`` to
+  ``u_ing/u_out/g_lane[0].u_re_fifo/o_count[0]$_SDFF_PP0_/D``, hold from
+  ``u_irc/o_re_ready`` to ``u_ing/u_out/re_done_r$_SDFF_PN0_/D``.
+- ``u_irc`` to ``u_cmd``: setup from ``u_irc/o_pivot_flag[1]`` to
+  ``u_cmd/irq_status_r[13]$_SDFF_PN0_/D``, hold from ``u_irc/o_pivot_flag[1]``
+  to ``u_cmd/irq_status_r[13]$_SDFF_PN0_/D``.
+- ``u_irc`` to ``u_rot``: setup from ``u_irc/o_re_valid`` to
+  ``u_rot/wait_count_r[7]$_SDFF_PN0_/D``, hold from ``u_irc/o_re_valid`` to
+  ``u_rot/u_wait/g_bank[0].g_column[0].g_128.u_macro/wen_in``.
+- ``u_rot`` to ``u_irc``: setup from ``u_rot/wait_count_r[3]$_SDFF_PN0_/Q`` to
+  ``u_irc/i_re_ready``, hold from ``u_rot/wait_count_r[8]$_SDFF_PN0_/Q`` to
+  ``u_irc/i_re_ready``.
+- ``u_rot`` to ``u_disp``: setup from
+  ``u_rot/u_lat/rd_ptr_r[1]$_SDFFE_PP0P_/Q`` to
+  ``u_disp/g_carrier[1].u_queue.stored_r[0]$_SDFF_PP0_/D``, hold from
+  ``u_rot/u_lat/mem_r[3244]$_DFFE_PP_/Q`` to
+  ``u_disp/g_carrier[0].u_queue.u_ram/g_bank[0].g_column[0].g_128.u_macro/wdata_in[0]``.
+- ``u_disp`` to ``u_rot``: setup from ``u_disp/epoch_r[3]$_SDFF_PN0_/Q`` to
+  ``u_rot/u_lat/o_count[2]$_SDFF_PP0_/D``, hold from
+  ``u_disp/g_carrier[1].u_queue.stored_r[5]$_SDFF_PP0_/Q`` to
+  ``u_rot/u_lat/o_count[0]$_SDFF_PP0_/D``.
+- ``u_cmd`` to ``u_disp``: setup from ``u_cmd/o_epoch[4]$_SDFFE_PN0P_/Q`` to
+  ``u_disp/g_carrier[1].u_pool/surplus_r[1]$_SDFFE_PP0P_/D``, hold from
+  ``u_cmd/o_epoch[5]$_SDFFE_PN0P_/Q`` to ``u_disp/epoch_r[5]$_SDFF_PN0_/D``.
+- ``u_disp`` to ``g_engine.u_srch``: setup from
+  ``u_disp/epoch_r[3]$_SDFF_PN0_/Q`` to ``g_engine[0].u_srch/i_search[518]``,
+  hold from ``u_disp/stage_r[79]$_DFFE_PP_/Q`` to
+  ``g_engine[0].u_srch/i_search[111]``.
+- ``g_engine.u_srch`` to ``u_disp``: setup from
+  ``g_engine[0].u_srch/o_load_ready`` to
+  ``u_disp/g_carrier[1].u_pool/surplus_r[1]$_SDFFE_PP0P_/D``, hold from
+  ``g_engine[9].u_srch/o_load_ready`` to
+  ``u_disp/stage_valid_r[1]$_SDFFE_PP0P_/D``.
+- ``u_cmd`` to ``g_engine.u_srch``: setup from
+  ``u_cmd/o_epoch[4]$_SDFFE_PN0P_/Q`` to ``g_engine[14].u_srch/i_load_valid``,
+  hold from ``u_cmd/o_epoch[0]$_SDFFE_PN0P_/Q`` to
+  ``g_engine[0].u_srch/i_epoch[0]``.
+- ``g_engine.u_srch`` to ``u_llr``: setup from
+  ``g_engine[3].u_srch/o_result_valid`` to
+  ``u_llr/owner_index_r[3]$_SDFFE_PN0P_/D``, hold from
+  ``g_engine[2].u_srch/o_result_valid`` to ``u_llr/owner_r[2]$_SDFFE_PN0P_/D``.
+- ``u_llr`` to ``g_engine.u_srch``: setup from
+  ``u_llr/u_out_fifo/o_count[0]$_SDFF_PP0_/Q`` to
+  ``g_engine[14].u_srch/i_load_valid``, hold from
+  ``u_llr/owner_r[13]$_SDFFE_PN0P_/Q`` to
+  ``g_engine[13].u_srch/i_result_ready``.
+- ``u_cmd`` to ``u_llr``: setup from ``u_cmd/o_epoch[0]$_SDFFE_PN0P_/Q`` to
+  ``u_llr/o_refund[0]$_SDFFCE_PP0P_/D``, hold from
+  ``u_cmd/o_epoch[5]$_SDFFE_PN0P_/Q`` to ``u_llr/o_refund_valid$_SDFF_PN0_/D``.
+- ``u_disp`` to ``u_llr``: setup from ``u_disp/o_bypass_valid$_SDFFE_PN0P_/Q``
+  to ``u_llr/owner_index_r[3]$_SDFFE_PN0P_/D``, hold from
+  ``u_disp/o_bypass[28]$_DFFE_PP_/Q`` to ``u_llr/head_r[30]$_DFFE_PP_/D``.
+- ``u_llr`` to ``u_disp``: setup from
+  ``u_llr/u_out_fifo/o_count[0]$_SDFF_PP0_/Q`` to
+  ``u_disp/g_carrier[1].u_pool/surplus_r[1]$_SDFFE_PP0P_/D``, hold from
+  ``u_llr/o_refund[6]$_SDFFCE_PP0P_/Q`` to
+  ``u_disp/g_carrier[0].u_pool/unused_r[4]$_SDFF_PP0_/D``.
+- ``u_llr`` to ``u_egr``: setup from
+  ``u_llr/u_out_fifo/rd_ptr_r$_SDFFE_PP0P_/Q`` to
+  ``u_egr/g_carrier[0].u_lane/filled_r[108]$_SDFF_PP0_/D``, hold from
+  ``u_llr/u_out_fifo/mem_r[326]$_DFFE_PP_/Q`` to
+  ``u_egr/g_carrier[0].u_lane/u_ram/g_bank[0].g_column[0].g_128.u_macro/wdata_in[0]``.
+- ``u_cmd`` to ``u_egr``: setup from ``u_cmd/pending_r$_SDFFE_PN0P_/Q`` to
+  ``u_egr/g_carrier[1].u_lane/filled_r[126]$_SDFF_PP0_/D``, hold from
+  ``u_cmd/o_epoch[5]$_SDFFE_PN0P_/Q`` to ``u_egr/epoch_r[5]$_SDFF_PN0_/D``.
+- ``u_egr`` to ``u_cmd``: setup from ``u_egr/out_valid_r$_SDFFE_PN0P_/Q`` to
+  ``u_cmd/cnt_rank_r[28]$_SDFF_PN0_/D``, hold from
+  ``u_egr/out_events_r[10]$_SDFFCE_PP0P_/Q`` to
+  ``u_cmd/cnt_sat_r[32]$_SDFF_PN0_/D``.
+- ``u_egr`` to ``u_disp``: setup from ``u_egr/owed_r[5]$_SDFF_PP0_/Q`` to
+  ``u_disp/g_carrier[0].u_pool/held_r[7]$_SDFF_PP0_/D``, hold from
+  ``u_egr/owed_r[8]$_SDFF_PP0_/Q`` to
+  ``u_disp/g_carrier[1].u_pool/held_r[1]$_SDFF_PP0_/D``.
+
+The worst paths into the registers of each unit, from any start point
+(slack in ps):
+
+======================================  ========  ========  ========  ========
+Into                                    Setup WC  Setup BC  Hold WC   Hold BC
+======================================  ========  ========  ========  ========
+``g_engine.u_srch``                     848.3     1139.8    181.4     86.1
+``u_cmd``                               826.0     1241.1    52.3      49.5
+``u_disp``                              604.5     1023.2    86.1      16.4
+``u_egr``                               171.0     929.5     79.9      13.4
+``u_ing``                               753.6     1203.6    61.6      50.9
+``u_irc``                               1139.6    2053.6    92.7      18.7
+``u_llr``                               1224.8    1967.9    99.4      49.2
+``u_rot``                               1091.6    1940.0    73.8      19.8
+======================================  ========  ========  ========  ========
 
 Every part except tbr_qr was synthesized from 05:28 on a machine loaded
 about three times over (load average 24 on 8 cores). The parts took 20
@@ -381,8 +493,8 @@ unknown.
 Not run
 -------
 
-- ``make synth-link``, and ``make synth-abstract`` for tbr_qr and tbr_irc,
-  as described under Whole-design synthesis.
+- ``make synth-link`` to a verdict, and ``make synth-abstract UNIT=tbr_qr``
+  to its end, as described under Whole-design synthesis.
 - ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
   than tbr_cmd.
 - The synthesized netlist in a top-level test. Only the reset check of one

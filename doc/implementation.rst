@@ -240,31 +240,31 @@ its reset alone, and reset paths are not timed before routing.
 Status of the linked timing
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The views of the engine and of tbr_irc are made, and both units pass their
-own checks with the figures of their rows above:
+The views of the three units are made, and each unit passes its own check.
+The engine and tbr_irc give the figures of their rows above, and the
+reworked tbr_qr gives +1,367.2 ps at WC:
 
 ==========================================  =========  ========  =========
 Run                                         Cells      Wall      Peak
 ==========================================  =========  ========  =========
 ``make synth-abstract UNIT=tbr_srch``       149,726    318 s     1.37 GB
 ``make synth-abstract UNIT=tbr_irc``        1,093,701  572 s     7.5 GB
+``make synth-abstract UNIT=tbr_qr``         1,491,442  771 s     9.3 GB
 ==========================================  =========  ========  =========
 
-An earlier try of the tbr_irc run was stopped at 5.7 GB, before its views,
-because the machine ran out of memory under other jobs. Its wall time
-depends on that load (load average 13 to 24 on 8 cores).
+Earlier tries of the tbr_irc and tbr_qr runs were stopped at 5.7 GB and
+7.7 GB, before their views, because the machine ran out of memory under
+other jobs. The wall times depend on that load (load average 13 to 24 on
+8 cores).
 
 ``make synth-link`` has not yet produced a verdict, so there is no
 whole-design figure. The synthesis of the previous tbr_qr was stopped
 unfinished after 25 minutes in favour of the reworked unit. The reworked
 tbr_qr maps to 1,491,442 cells in 1 hour 15 minutes of Yosys and passes its
-own check (``make synth-unit UNIT=tbr_qr``, +1,367 ps at WC).
-``make synth-abstract UNIT=tbr_qr`` was stopped once at 7.7 GB, still in the
-unit check, when the machine ran short of memory, and its second run had
-not ended when these notes were last updated.
-``syn/sta.tcl`` and ``syn/abstract.tcl`` were also exercised end to end on
-register stand-ins for the missing units, which checks the flow and nothing
-about timing.
+own check. ``make synth-link`` with all three views had not ended when
+these notes were last updated. ``syn/sta.tcl`` and ``syn/abstract.tcl`` were
+also exercised end to end on register stand-ins for the missing units, which
+checks the flow and nothing about timing.
 
 To look for faults between the units in hand, the timing step of
 ``make synth-link`` was also run by hand on the linked netlist with the
@@ -493,8 +493,8 @@ unknown.
 Not run
 -------
 
-- ``make synth-link`` to a verdict, and ``make synth-abstract UNIT=tbr_qr``
-  to its end, as described under Whole-design synthesis.
+- ``make synth-link`` to a verdict, as described under Whole-design
+  synthesis.
 - ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
   than tbr_cmd.
 - The synthesized netlist in a top-level test. Only the reset check of one

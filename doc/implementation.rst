@@ -78,47 +78,6 @@ area. tbr_irc maps to 129,695 um2 with it and to 97,565 um2 with the speed
 script, about a third more, and it meets timing either way (+557 ps and
 +646 ps at the slow corner).
 
-``make synth`` covers the whole large build. The slang front end gives every
-instance its own module, so a single flow run would synthesize sixteen copies
-of the engine. Such a run was stopped after 33 minutes, still in the coarse
-pass. Instead we synthesize every unit on its own, in the folder and with the
-settings of ``make synth-unit``, four units at a time (``SYN_JOBS``). The top
-is synthesized flat with all units as black boxes. The netlists are then
-concatenated, linked by module name and timed by OpenROAD as one flat design,
-so every path between units is timed with the real logic on both sides. The
-top shell keeps the units' local parameters on its black-box instances, and
-OpenSTA's Verilog reader refuses a named parameter override, so the overrides
-are removed before linking. No unit has a parameter port.
-
-The engine is the exception. Its netlist first passes its own check, as in
-``make synth-unit UNIT=tbr_srch``, and ``syn/abstract.tcl`` then writes an
-abstract view of it: a timing model per corner (``write_timing_model``) and a
-LEF outline. Nothing in the netlist is repaired or moved for this. The sixteen
-engine instances in the top are timed through that view. Linking sixteen
-engine netlists instead would need about 11.7 GB in OpenROAD for one corner
-(0.73 GB per instance, measured with four), which this machine cannot spare.
-The summary adds the engine's cells, flops and macros sixteen times over, and
-the run fails if the engine fails its own check.
-
-Besides the unit figures, the whole-design summary records the worst setup
-path into each unit and of each link below. An engine instance counts as a
-register here, with its clock pin as start point and its inputs as end
-points. A link without registers on either side, or without a timed path,
-fails the run.
-
-======================================  ==========================================
-Link (sender to receiver)               Signals
-======================================  ==========================================
-``u_cmd`` to ``u_ing``                  Descriptor view, epochs, abort
-``u_ing`` to ``u_cmd``                  Descriptor pop, framing counts
-``u_disp`` to ``g_engine.u_srch``       Search record broadcast, load valid
-``g_engine.u_srch`` to ``u_disp``       Load ready
-``g_engine.u_srch`` to ``u_llr``        Results into the 17-way selection
-``u_llr`` to ``g_engine.u_srch``        Result ready
-``u_llr`` to ``u_disp``                 Refund
-``u_egr`` to ``u_disp``                 Slot free
-======================================  ==========================================
-
 Measured with ``make synth-unit`` for each unit (large build, slack in ps,
 "internal" is register to register only):
 
@@ -231,27 +190,288 @@ tbr_disp holds fourteen.
 Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` has synthesized every part of the large build but has not
-timed the linked design, because the timing run does not fit in this
-machine's 23.5 GB. Its fourth attempt synthesized every unit with the
-settings above, the top shell and the engine's abstract view. tbr_llr was
-synthesized again in the same folder after its selection was registered,
-and the target was then run again to link and time. OpenROAD read the
-linked netlist of about 4.6 million cells (tbr_qr 3.0 million, tbr_irc 1.1
-million), linked it in 173 seconds, and was stopped at 23.1 GB resident,
-before any path was timed. The earlier attempts stopped on tbr_llr, on
-tbr_irc and on tbr_qr as described here.
+``make synth`` covers the whole large build. The slang front end gives every
+instance its own module, so a single flow run would synthesize sixteen copies
+of the engine. Such a run was stopped after 33 minutes, still in the coarse
+pass. Instead we synthesize every unit on its own, in the folder and with the
+settings of ``make synth-unit``, four units at a time (``SYN_JOBS``). The top
+is synthesized flat with all units as black boxes. The netlists are then
+concatenated, linked by module name and timed by OpenROAD as one design. The
+top shell keeps the units' local parameters on its black-box instances, and
+OpenSTA's Verilog reader refuses a named parameter override, so the overrides
+are removed before linking. No unit has a parameter port.
 
-The way forward is to time tbr_qr, and if needed tbr_irc, through abstract
-views made from their own netlists, as the engine already is. The paths
-between units are then timed with the real logic of every other unit and
-the timing models of those blocks.
+Linked with the real logic of every unit, the design holds about 4.6 million
+cells, and OpenROAD was stopped at 23.1 GB resident, the whole of this
+machine's memory, before it timed a path. The three largest units therefore
+enter as abstract views made from their own netlists: the engine (sixteen
+instances of 150,000 cells), tbr_qr (3.0 million cells) and tbr_irc (1.1
+million). tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_llr and tbr_egr are linked
+with their real logic, so a path between two of them is timed gate by gate.
 
-Two faults in the linking step had never been reached before this attempt
-and are fixed. OpenSTA refused the parameter overrides of the top shell, as
-described above. The timing script also matched the escaped names of the
-engine instances (``g_engine\[0\].u_srch``) against plain ones, so every
-engine link would have reported no registers.
+The work is split into three targets, which can also be run alone on
+existing netlists:
+
+============================================  ==================================================
+Target                                        Run
+============================================  ==================================================
+``make synth``                                Every part, the three views, then ``synth-link``
+``make synth-abstract UNIT=<unit>``           One unit's own check and its views
+``make synth-link``                           Linking and timing of the netlists and views
+============================================  ==================================================
+
+``make synth-abstract`` reads the unit's netlist once. It runs the same
+check as ``make synth-unit`` and writes the same summary, and
+``syn/abstract.tcl`` then writes a timing model per corner
+(``write_timing_model``) and a LEF outline taken from a bare floorplan.
+Nothing in the netlist is repaired or moved. The model holds the setup and
+hold checks from each input to the first registers, the delay from the clock
+to each output, and the delay of every path that crosses the unit without a
+register. Paths between two registers of the unit are judged by its own
+check alone. The model carries no clock latency, because the top carries
+the 100 ps of the constraints. A unit that fails its own check still gets
+its views, so that its links are timed, and the linked run then fails on
+that unit's summary. The linked summary adds the cells, flops and macros of
+each view once per instance, and the macro check of the top covers only the
+linked units (tbr_irc checks its own wait buffer).
+
+The linked summary gives, for each link below, the worst setup and hold path
+from a register of the sender to a register of the receiver at both
+corners, and the same for the paths into each unit. A unit that enters as a
+view counts as one register here, with its clock pin as the start point and
+its inputs as end points, so a path that starts in a view starts at one of
+its outputs. A link without registers on either side, or without a timed
+path, fails the run. Hold is reported but not judged before placement, as
+for a single unit.
+
+======================================  ==========================================
+Link (sender to receiver)               Signals
+======================================  ==========================================
+``u_cmd`` to ``u_ing``                  Descriptor view, epochs, abort
+``u_ing`` to ``u_cmd``                  Descriptor pop, framing counts
+``u_ing`` to ``u_irc``                  Group and RE records
+``u_irc`` to ``u_ing``                  Group and RE ready
+``u_irc`` to ``u_cmd``                  Pivot flags
+``u_irc`` to ``u_qr``                   Whitened group record
+``u_qr`` to ``u_irc``                   Group ready
+``u_irc`` to ``u_rot``                  Whitened RE record
+``u_rot`` to ``u_irc``                  RE ready
+``u_qr`` to ``u_rot``                   QR record
+``u_rot`` to ``u_qr``                   QR ready
+``u_rot`` to ``u_disp``                 Rotated RE record (``lat_rec_t``)
+``u_disp`` to ``u_rot``                 Rotated RE ready
+``u_cmd`` to ``u_disp``                 Epochs
+``u_disp`` to ``g_engine.u_srch``       Search record broadcast, load valid
+``g_engine.u_srch`` to ``u_disp``       Load ready
+``u_cmd`` to ``g_engine.u_srch``        Epochs
+``g_engine.u_srch`` to ``u_llr``        Results into the 17-way selection
+``u_llr`` to ``g_engine.u_srch``        Result ready
+``u_cmd`` to ``u_llr``                  Epochs
+``u_disp`` to ``u_llr``                 Erased RE bypass
+``u_llr`` to ``u_disp``                 Refund
+``u_llr`` to ``u_egr``                  LLR record
+``u_cmd`` to ``u_egr``                  Epochs, abort
+``u_egr`` to ``u_cmd``                  Abort done, counter events
+``u_egr`` to ``u_disp``                 Slot free
+======================================  ==========================================
+
+There is no link from ``u_egr`` to ``u_llr``. The LLR ready of tbr_egr is
+its reset alone, and reset paths are not timed before routing.
+
+Status of the linked timing
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The views of the three units are made, and each unit passes its own check.
+The engine and tbr_irc give the figures of their rows above, and the
+reworked tbr_qr gives +1,367.2 ps at WC:
+
+==========================================  =========  ========  =========
+Run                                         Cells      Wall      Peak
+==========================================  =========  ========  =========
+``make synth-abstract UNIT=tbr_srch``       149,726    318 s     1.37 GB
+``make synth-abstract UNIT=tbr_irc``        1,093,701  572 s     7.5 GB
+``make synth-abstract UNIT=tbr_qr``         1,491,442  771 s     9.3 GB
+==========================================  =========  ========  =========
+
+Earlier tries of the tbr_irc and tbr_qr runs were stopped at 5.7 GB and
+7.7 GB, before their views, because the machine ran out of memory under
+other jobs. The wall times depend on that load (load average 13 to 24 on
+8 cores).
+
+``make synth-link`` has not yet produced a verdict, so there is no
+whole-design figure. The synthesis of the previous tbr_qr was stopped
+unfinished after 25 minutes in favour of the reworked unit. The reworked
+tbr_qr maps to 1,491,442 cells in 1 hour 15 minutes of Yosys and passes its
+own check. ``make synth-link`` with all three views had not ended when
+these notes were last updated. ``syn/sta.tcl`` and ``syn/abstract.tcl`` were
+also exercised end to end on register stand-ins for the missing units, which
+checks the flow and nothing about timing.
+
+To look for faults between the units in hand, the timing step of
+``make synth-link`` was also run by hand on the linked netlist with the
+instance of ``u_qr`` left out, the engine and tbr_irc entering through their
+views. That run fails, as it must, on the four links of tbr_qr. An earlier
+such run, with ``u_irc`` also left out, found no path from ``u_egr`` to
+``u_llr``, which led to the note above. Every other link meets setup at both
+corners (slack in ps, before placement, hold reported only):
+
+======================================  ========  ========  ========  ========
+Link                                    Setup WC  Setup BC  Hold WC   Hold BC
+======================================  ========  ========  ========  ========
+``u_cmd`` to ``u_ing``                  1690.2    2216.7    157.5     77.6
+``u_ing`` to ``u_cmd``                  1993.8    2368.9    111.6     54.7
+``u_ing`` to ``u_irc``                  1139.6    2053.6    92.7      18.7
+``u_irc`` to ``u_ing``                  2031.1    2188.4    277.5     250.8
+``u_irc`` to ``u_cmd``                  2564.9    2592.7    107.0     96.6
+``u_irc`` to ``u_rot``                  2196.7    2374.6    217.7     162.7
+``u_rot`` to ``u_irc``                  2247.4    2493.7    222.7     106.6
+``u_rot`` to ``u_disp``                 1734.0    2262.5    119.5     31.1
+``u_disp`` to ``u_rot``                 2125.9    2428.8    243.5     120.0
+``u_cmd`` to ``u_disp``                 1401.4    1937.8    149.6     77.1
+``u_disp`` to ``g_engine.u_srch``       1849.2    2299.9    187.9     94.4
+``g_engine.u_srch`` to ``u_disp``       604.5     1023.2    1407.2    1302.0
+``u_cmd`` to ``g_engine.u_srch``        1636.2    2052.5    249.4     122.3
+``g_engine.u_srch`` to ``u_llr``        1445.5    1967.9    335.3     296.9
+``u_llr`` to ``g_engine.u_srch``        1527.9    2141.3    181.4     86.1
+``u_cmd`` to ``u_llr``                  2209.7    2480.0    277.0     134.9
+``u_disp`` to ``u_llr``                 2029.3    2384.8    130.2     64.6
+``u_llr`` to ``u_disp``                 1282.4    2025.6    160.8     76.3
+``u_llr`` to ``u_egr``                  1593.0    2235.2    110.1     26.9
+``u_cmd`` to ``u_egr``                  1119.1    1950.4    149.5     77.1
+``u_egr`` to ``u_cmd``                  1777.7    2264.4    163.0     78.7
+``u_egr`` to ``u_disp``                 2139.4    2440.1    198.2     94.1
+======================================  ========  ========  ========  ========
+
+The smallest link margin, 604.5 ps at WC, runs from the load ready of an
+engine (``g_engine[0].u_srch/o_load_ready``) into the pool of tbr_disp
+(``u_disp/g_carrier[1].u_pool/surplus_r[1]``). Into tbr_irc the worst path,
+1,139.6 ps at WC, runs from the RE FIFO read pointer of tbr_ing
+(``u_ing/u_out/g_lane[1].u_re_fifo/rd_ptr_r[0]``) to ``u_irc/i_grp_valid``.
+The smallest margin of the whole run, 171.0 ps at WC, starts at the APB
+input ``i_psel``, which carries the 40% input budget, and ends in the
+reorder buffer state of tbr_egr (``u_egr/g_carrier[1].u_lane/filled_r[126]``).
+The smallest link hold figure, 18.7 ps at BC from the group FIFO of tbr_ing
+into ``u_irc/i_grp[1000]``, comes before any clock tree or hold repair.
+
+The worst path of each link, setup at WC and hold at BC, runs as follows:
+
+- ``u_cmd`` to ``u_ing``: setup from ``u_cmd/sel_r[6]$_DFF_P_/Q`` to
+  ``u_ing/u_out/u_grp_fifo/mem_r[763]$_DFFE_PP_/D``, hold from
+  ``u_cmd/o_desc_view[57]$_DFFE_PP_/Q`` to ``u_ing/grp_in[1116]$_DFFE_PP_/D``.
+- ``u_ing`` to ``u_cmd``: setup from ``u_ing/o_framing_inc[1]$_SDFF_PN0_/Q`` to
+  ``u_cmd/cnt_framing_r[58]$_SDFF_PN0_/D``, hold from
+  ``u_ing/o_framing_inc[0]$_SDFF_PN0_/Q`` to
+  ``u_cmd/irq_status_r[1]$_SDFF_PN0_/D``.
+- ``u_ing`` to ``u_irc``: setup from
+  ``u_ing/u_out/g_lane[1].u_re_fifo/rd_ptr_r[0]$_SDFFE_PP0P_/Q`` to
+  ``u_irc/i_grp_valid``, hold from
+  ``u_ing/u_out/u_grp_fifo/mem_r[1000]$_DFFE_PP_/Q`` to ``u_irc/i_grp[1000]``.
+- ``u_irc`` to ``u_ing``: setup from ``u_irc/o_grp_ready`` to
+  ``u_ing/u_out/g_lane[0].u_re_fifo/o_count[0]$_SDFF_PP0_/D``, hold from
+  ``u_irc/o_re_ready`` to ``u_ing/u_out/re_done_r$_SDFF_PN0_/D``.
+- ``u_irc`` to ``u_cmd``: setup from ``u_irc/o_pivot_flag[1]`` to
+  ``u_cmd/irq_status_r[13]$_SDFF_PN0_/D``, hold from ``u_irc/o_pivot_flag[1]``
+  to ``u_cmd/irq_status_r[13]$_SDFF_PN0_/D``.
+- ``u_irc`` to ``u_rot``: setup from ``u_irc/o_re_valid`` to
+  ``u_rot/wait_count_r[7]$_SDFF_PN0_/D``, hold from ``u_irc/o_re_valid`` to
+  ``u_rot/u_wait/g_bank[0].g_column[0].g_128.u_macro/wen_in``.
+- ``u_rot`` to ``u_irc``: setup from ``u_rot/wait_count_r[3]$_SDFF_PN0_/Q`` to
+  ``u_irc/i_re_ready``, hold from ``u_rot/wait_count_r[8]$_SDFF_PN0_/Q`` to
+  ``u_irc/i_re_ready``.
+- ``u_rot`` to ``u_disp``: setup from
+  ``u_rot/u_lat/rd_ptr_r[1]$_SDFFE_PP0P_/Q`` to
+  ``u_disp/g_carrier[1].u_queue.stored_r[0]$_SDFF_PP0_/D``, hold from
+  ``u_rot/u_lat/mem_r[3244]$_DFFE_PP_/Q`` to
+  ``u_disp/g_carrier[0].u_queue.u_ram/g_bank[0].g_column[0].g_128.u_macro/wdata_in[0]``.
+- ``u_disp`` to ``u_rot``: setup from ``u_disp/epoch_r[3]$_SDFF_PN0_/Q`` to
+  ``u_rot/u_lat/o_count[2]$_SDFF_PP0_/D``, hold from
+  ``u_disp/g_carrier[1].u_queue.stored_r[5]$_SDFF_PP0_/Q`` to
+  ``u_rot/u_lat/o_count[0]$_SDFF_PP0_/D``.
+- ``u_cmd`` to ``u_disp``: setup from ``u_cmd/o_epoch[4]$_SDFFE_PN0P_/Q`` to
+  ``u_disp/g_carrier[1].u_pool/surplus_r[1]$_SDFFE_PP0P_/D``, hold from
+  ``u_cmd/o_epoch[5]$_SDFFE_PN0P_/Q`` to ``u_disp/epoch_r[5]$_SDFF_PN0_/D``.
+- ``u_disp`` to ``g_engine.u_srch``: setup from
+  ``u_disp/epoch_r[3]$_SDFF_PN0_/Q`` to ``g_engine[0].u_srch/i_search[518]``,
+  hold from ``u_disp/stage_r[79]$_DFFE_PP_/Q`` to
+  ``g_engine[0].u_srch/i_search[111]``.
+- ``g_engine.u_srch`` to ``u_disp``: setup from
+  ``g_engine[0].u_srch/o_load_ready`` to
+  ``u_disp/g_carrier[1].u_pool/surplus_r[1]$_SDFFE_PP0P_/D``, hold from
+  ``g_engine[9].u_srch/o_load_ready`` to
+  ``u_disp/stage_valid_r[1]$_SDFFE_PP0P_/D``.
+- ``u_cmd`` to ``g_engine.u_srch``: setup from
+  ``u_cmd/o_epoch[4]$_SDFFE_PN0P_/Q`` to ``g_engine[14].u_srch/i_load_valid``,
+  hold from ``u_cmd/o_epoch[0]$_SDFFE_PN0P_/Q`` to
+  ``g_engine[0].u_srch/i_epoch[0]``.
+- ``g_engine.u_srch`` to ``u_llr``: setup from
+  ``g_engine[3].u_srch/o_result_valid`` to
+  ``u_llr/owner_index_r[3]$_SDFFE_PN0P_/D``, hold from
+  ``g_engine[2].u_srch/o_result_valid`` to ``u_llr/owner_r[2]$_SDFFE_PN0P_/D``.
+- ``u_llr`` to ``g_engine.u_srch``: setup from
+  ``u_llr/u_out_fifo/o_count[0]$_SDFF_PP0_/Q`` to
+  ``g_engine[14].u_srch/i_load_valid``, hold from
+  ``u_llr/owner_r[13]$_SDFFE_PN0P_/Q`` to
+  ``g_engine[13].u_srch/i_result_ready``.
+- ``u_cmd`` to ``u_llr``: setup from ``u_cmd/o_epoch[0]$_SDFFE_PN0P_/Q`` to
+  ``u_llr/o_refund[0]$_SDFFCE_PP0P_/D``, hold from
+  ``u_cmd/o_epoch[5]$_SDFFE_PN0P_/Q`` to ``u_llr/o_refund_valid$_SDFF_PN0_/D``.
+- ``u_disp`` to ``u_llr``: setup from ``u_disp/o_bypass_valid$_SDFFE_PN0P_/Q``
+  to ``u_llr/owner_index_r[3]$_SDFFE_PN0P_/D``, hold from
+  ``u_disp/o_bypass[28]$_DFFE_PP_/Q`` to ``u_llr/head_r[30]$_DFFE_PP_/D``.
+- ``u_llr`` to ``u_disp``: setup from
+  ``u_llr/u_out_fifo/o_count[0]$_SDFF_PP0_/Q`` to
+  ``u_disp/g_carrier[1].u_pool/surplus_r[1]$_SDFFE_PP0P_/D``, hold from
+  ``u_llr/o_refund[6]$_SDFFCE_PP0P_/Q`` to
+  ``u_disp/g_carrier[0].u_pool/unused_r[4]$_SDFF_PP0_/D``.
+- ``u_llr`` to ``u_egr``: setup from
+  ``u_llr/u_out_fifo/rd_ptr_r$_SDFFE_PP0P_/Q`` to
+  ``u_egr/g_carrier[0].u_lane/filled_r[108]$_SDFF_PP0_/D``, hold from
+  ``u_llr/u_out_fifo/mem_r[326]$_DFFE_PP_/Q`` to
+  ``u_egr/g_carrier[0].u_lane/u_ram/g_bank[0].g_column[0].g_128.u_macro/wdata_in[0]``.
+- ``u_cmd`` to ``u_egr``: setup from ``u_cmd/pending_r$_SDFFE_PN0P_/Q`` to
+  ``u_egr/g_carrier[1].u_lane/filled_r[126]$_SDFF_PP0_/D``, hold from
+  ``u_cmd/o_epoch[5]$_SDFFE_PN0P_/Q`` to ``u_egr/epoch_r[5]$_SDFF_PN0_/D``.
+- ``u_egr`` to ``u_cmd``: setup from ``u_egr/out_valid_r$_SDFFE_PN0P_/Q`` to
+  ``u_cmd/cnt_rank_r[28]$_SDFF_PN0_/D``, hold from
+  ``u_egr/out_events_r[10]$_SDFFCE_PP0P_/Q`` to
+  ``u_cmd/cnt_sat_r[32]$_SDFF_PN0_/D``.
+- ``u_egr`` to ``u_disp``: setup from ``u_egr/owed_r[5]$_SDFF_PP0_/Q`` to
+  ``u_disp/g_carrier[0].u_pool/held_r[7]$_SDFF_PP0_/D``, hold from
+  ``u_egr/owed_r[8]$_SDFF_PP0_/Q`` to
+  ``u_disp/g_carrier[1].u_pool/held_r[1]$_SDFF_PP0_/D``.
+
+The worst paths into the registers of each unit, from any start point
+(slack in ps):
+
+======================================  ========  ========  ========  ========
+Into                                    Setup WC  Setup BC  Hold WC   Hold BC
+======================================  ========  ========  ========  ========
+``g_engine.u_srch``                     848.3     1139.8    181.4     86.1
+``u_cmd``                               826.0     1241.1    52.3      49.5
+``u_disp``                              604.5     1023.2    86.1      16.4
+``u_egr``                               171.0     929.5     79.9      13.4
+``u_ing``                               753.6     1203.6    61.6      50.9
+``u_irc``                               1139.6    2053.6    92.7      18.7
+``u_llr``                               1224.8    1967.9    99.4      49.2
+``u_rot``                               1091.6    1940.0    73.8      19.8
+======================================  ========  ========  ========  ========
+
+Every part except tbr_qr was synthesized from 05:28 on a machine loaded
+about three times over (load average 24 on 8 cores). The parts took 20
+minutes (tbr_srch), 48 minutes (tbr_rot), 1 hour 17 minutes (tbr_llr) and
+1 hour 34 minutes (tbr_irc) in Yosys, 3 to 10 minutes for each of the
+other units and half a minute for the top shell. The wall time of
+``make synth`` is therefore not measured. It cannot meet the aim of well
+under two hours while tbr_qr alone takes 2 hours 10 minutes in Yosys, as
+the previous tbr_qr did.
+
+Three faults in the linking step had never been reached by a run and are
+fixed. OpenSTA refused the parameter overrides of the top shell, as
+described above. The timing script matched the escaped names of the engine
+instances (``g_engine\[0\].u_srch``) against plain ones, so every engine
+link would have reported no registers. It also read only two-word lines of
+a view's summary, so the verdict of a unit that fails its own check was
+never read and the linked run would have stopped instead of failing on it.
 
 The two earlier ``make synth-unit UNIT=tbr_irc`` runs did not fail on the
 RTL:
@@ -457,8 +677,8 @@ synthesized, as described below.
 Not run
 -------
 
-- The timing step of ``make synth``, which ran out of memory as described
-  above.
+- ``make synth-link`` to a verdict, as described under Whole-design
+  synthesis.
 - ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
   than tbr_cmd.
 - ``make gate-check`` on tbr_irc and tbr_qr, and ``make gate-smoke`` on

@@ -13,15 +13,19 @@ a summary of the measured figures and a verdict line. A target passes only if
 the verdict reads PASS, so a run that stops early, or a summary that misses a
 figure, fails.
 
-=====================  =========================================================
-Target                 Run
-=====================  =========================================================
-``make synth``         Large build, whole top, synthesis and timing
-``make synth-unit``    Large build, one unit (``UNIT=tbr_srch``), same checks
-``make synth-units``   ``synth-unit`` for every unit, four at a time
-``make pnr``           Small build, one unit, through detailed routing
-``make gate-check``    Small build, one unit's netlist from X through reset
-=====================  =========================================================
+=======================  =========================================================
+Target                   Run
+=======================  =========================================================
+``make synth``           Large build, every unit, the views and the linked timing
+``make synth-unit``      Large build, one unit (``UNIT=tbr_srch``), same checks
+``make synth-units``     ``synth-unit`` for every unit, four at a time
+``make synth-abstract``  Large build, one unit's check and its timing views
+``make synth-link``      Large build, linking and timing of existing netlists
+``make pnr``             Small build, one unit, through detailed routing
+``make pnr-parts``       Small build, ``make pnr`` on each part of a large unit
+``make gate-check``      Small build, one unit's netlist from X through reset
+``make gate-smoke``      Small build, one unit's netlist in the top-level test
+=======================  =========================================================
 
 Constraints
 -----------
@@ -95,7 +99,9 @@ tbr_llr   262302   19367   0       633.8     1150.3    37.8     -6.8     1224.8 
 tbr_egr   24538    3452    12      301.9     425.9     0.0      -6.4     1383.9       pass
 ========  =======  ======  ======  ========  ========  =======  =======  ===========  ============
 
-The tbr_irc and tbr_llr rows come from the netlists of the ``make synth``
+The tbr_rot row predates the resizing of its credits (9) and head FIFO
+(4 entries), which adds about 3,600 flops in the large build and has not
+been synthesized. The tbr_irc and tbr_llr rows come from the netlists of the ``make synth``
 run below, timed by ``make synth-unit`` in the same folder, and tbr_irc is
 mapped with the area script there. The tbr_qr row comes from its own
 ``make synth-unit`` run on the reworked unit, also with the area script. The
@@ -174,9 +180,9 @@ tbr_llr, 57 minutes for tbr_irc and 1 hour 15 minutes for tbr_qr, and 2 to
 5 minutes for each of the other units, on a machine shared with other jobs.
 tbr_qr is the long pole. It maps to about 1.5 million cells (186,513 um2),
 down from 3.0 million (345,612 um2) before its rework, and Yosys spent
-55 minutes of CPU time on it, 26 minutes of that in ABC. The slang front end gives each of its 228
-CORDIC stage instances its own module, so ABC maps every stage apart,
-although the four steps hold the same 57 stages.
+55 minutes of CPU time on it, 26 minutes of that in ABC. The slang front
+end gives each of its 228 CORDIC stage instances its own module, so ABC maps
+every stage apart.
 
 tbr_llr could not be synthesized at first. Its pipeline stages were declared
 as unpacked arrays, which Yosys infers as memories, and the flow refuses a
@@ -205,7 +211,7 @@ Linked with the real logic of every unit, the design holds about 4.6 million
 cells, and OpenROAD was stopped at 23.1 GB resident, the whole of this
 machine's memory, before it timed a path. The three largest units therefore
 enter as abstract views made from their own netlists: the engine (sixteen
-instances of 150,000 cells), tbr_qr (3.0 million cells) and tbr_irc (1.1
+instances of 150,000 cells), tbr_qr (1.5 million cells) and tbr_irc (1.1
 million). tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_llr and tbr_egr are linked
 with their real logic, so a path between two of them is timed gate by gate.
 
@@ -228,8 +234,8 @@ Nothing in the netlist is repaired or moved. The model holds the setup and
 hold checks from each input to the first registers, the delay from the clock
 to each output, and the delay of every path that crosses the unit without a
 register. Paths between two registers of the unit are judged by its own
-check alone. The model carries no clock latency, because the top carries
-the 100 ps of the constraints. A unit that fails its own check still gets
+check alone. The model carries no clock latency, because the linked design
+is timed with an ideal clock before placement. A unit that fails its own check still gets
 its views, so that its links are timed, and the linked run then fails on
 that unit's summary. The linked summary adds the cells, flops and macros of
 each view once per instance, and the macro check of the top covers only the

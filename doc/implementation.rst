@@ -304,22 +304,20 @@ Earlier tries of the tbr_irc and tbr_qr runs were stopped at 5.7 GB and
 other jobs. The wall times depend on that load (load average 13 to 24 on
 8 cores).
 
-``make synth-link`` has not yet produced a verdict, so there is no
-whole-design figure. The synthesis of the previous tbr_qr was stopped
-unfinished after 25 minutes in favour of the reworked unit. The reworked
-tbr_qr maps to 1,491,442 cells in 1 hour 15 minutes of Yosys and passes its
-own check. ``make synth-link`` with all three views had not ended when
-these notes were last updated. ``syn/sta.tcl`` and ``syn/abstract.tcl`` were
-also exercised end to end on register stand-ins for the missing units, which
-checks the flow and nothing about timing.
+``make synth-link`` passes. It linked the top shell, the six linked units
+and the views of the engine, tbr_qr and tbr_irc (5.45 million cells and
+680,574 flops counted through the views, 104 macros) and timed every link
+below at both corners in 616 seconds, with a peak of 3.0 GB. No path fails,
+and no timing exception was added. The netlists of the six linked units
+come from the ``make synth`` run of this section, so the tbr_rot netlist
+predates the resizing of its credits and head FIFO. ``syn/sta.tcl`` and
+``syn/abstract.tcl`` were first exercised end to end on register stand-ins
+for the units still in synthesis, which checked the flow and nothing about
+timing. A by-hand run of the same timing step with ``u_qr`` left out gave
+the same figures for every other link.
 
-To look for faults between the units in hand, the timing step of
-``make synth-link`` was also run by hand on the linked netlist with the
-instance of ``u_qr`` left out, the engine and tbr_irc entering through their
-views. That run fails, as it must, on the four links of tbr_qr. An earlier
-such run, with ``u_irc`` also left out, found no path from ``u_egr`` to
-``u_llr``, which led to the note above. Every other link meets setup at both
-corners (slack in ps, before placement, hold reported only):
+Measured with ``make synth-link`` (slack in ps, before placement, hold
+reported only):
 
 ======================================  ========  ========  ========  ========
 Link                                    Setup WC  Setup BC  Hold WC   Hold BC
@@ -329,6 +327,10 @@ Link                                    Setup WC  Setup BC  Hold WC   Hold BC
 ``u_ing`` to ``u_irc``                  1139.6    2053.6    92.7      18.7
 ``u_irc`` to ``u_ing``                  2031.1    2188.4    277.5     250.8
 ``u_irc`` to ``u_cmd``                  2564.9    2592.7    107.0     96.6
+``u_irc`` to ``u_qr``                   2345.9    2361.7    202.5     175.3
+``u_qr`` to ``u_irc``                   2403.0    2491.6    196.5     164.2
+``u_qr`` to ``u_rot``                   2337.9    2478.3    128.8     107.8
+``u_rot`` to ``u_qr``                   2290.9    2496.3    181.3     89.3
 ``u_irc`` to ``u_rot``                  2196.7    2374.6    217.7     162.7
 ``u_rot`` to ``u_irc``                  2247.4    2493.7    222.7     106.6
 ``u_rot`` to ``u_disp``                 1734.0    2262.5    119.5     31.1
@@ -466,10 +468,12 @@ Every part except tbr_qr was synthesized from 05:28 on a machine loaded
 about three times over (load average 24 on 8 cores). The parts took 20
 minutes (tbr_srch), 48 minutes (tbr_rot), 1 hour 17 minutes (tbr_llr) and
 1 hour 34 minutes (tbr_irc) in Yosys, 3 to 10 minutes for each of the
-other units and half a minute for the top shell. The wall time of
-``make synth`` is therefore not measured. It cannot meet the aim of well
-under two hours while tbr_qr alone takes 2 hours 10 minutes in Yosys, as
-the previous tbr_qr did.
+other units and half a minute for the top shell. The reworked tbr_qr took
+1 hour 15 minutes, its view 13 minutes and the linked timing 10 minutes.
+The wall time of ``make synth`` as one run was not measured, because its
+parts ran as separate runs. Its longest chain, tbr_irc with its view and the
+link, took about 1 hour 54 minutes here, so the aim of well under two hours
+is not shown.
 
 Three faults in the linking step had never been reached by a run and are
 fixed. OpenSTA refused the parameter overrides of the top shell, as

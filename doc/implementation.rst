@@ -652,16 +652,45 @@ The tbr_rot run fails the same way under every initial state we tried (all
 zeros, all ones, and random under three seeds). An RE reaches tbr_disp out
 of subcarrier order at cycle 280, and the ``a_sc_order`` assertion of
 tbr_disp stops the test. ``random`` and ``abort`` stop on the same
-assertion, and ``regs`` passes. We then compared the tbr_rot netlist with
-its RTL in Verilator under random records and stalls, in a one-off bench
-that no make target runs. The first lattice record already differs
-(``pos.sc`` reads 3384 where the RTL gives 3884). The RE wait buffer, the
-head FIFO and the output FIFO of the same netlist, each driven alone with
-random data in Icarus, return every word they were given. A trace of the
-comparison shows the head record equal on both sides, so the fault lies
-after the head FIFO, in the control pipeline or the record assembly as
-synthesized, and it is not yet found. The large-build tbr_rot netlist timed above comes from the same RTL
-and flow, so it may carry the same fault.
+assertion, and ``regs`` passes. With the netlist of the current RTL
+(credits of nine and a four-entry head FIFO, 85,571 cells in the synthesis
+report), ``make gate-smoke UNIT=tbr_rot`` fails the same way at 2,815 ns,
+after a testbench build of 19 minutes.
+
+We traced the fault to the simulation of the netlist in Verilator rather
+than to the RTL or to synthesis. These results come from one-off benches
+that no make target runs:
+
+- Yosys's front end with the flow's own ``read_slang`` options, followed by
+  ``proc`` and ``flatten`` and written out as word-level Verilog, matches
+  the RTL in Verilator over 3,000 cycles (1,496 lattice records, groups in
+  order, random stalls). The RTL therefore reads the same way in slang and
+  in Verilator.
+- In the same bench both netlists differ from the RTL from the second
+  lattice record on. With the older netlist only ``pos`` differs, and
+  ``y_hat`` and the group fields still match.
+- A cycle trace of the subcarrier bits of ``pipe_ctl_r`` in the current
+  netlist shows stage 3 taking the new value of stage 2 at the same clock
+  edge, and stage 6 that of stage 5, so the control word leaves the
+  seven-stage pipeline two cycles early. In the netlist each of these
+  flops is clocked by ``i_clk``, and its D input is the previous stage's Q
+  with no cell between.
+  We take this to be a race of the cell models' zero-delay UDP flops in
+  Verilator's schedule, not a fault of the netlist.
+- The same current netlist, with the same stimulus and its readies driving
+  it, runs in Icarus Verilog for 300 cycles and gives 137 lattice records,
+  every one in subcarrier order. That bench checks the order only, not
+  the record contents.
+- In the older netlist the datapath stages, which have logic between their
+  flops, keep their timing in Verilator, since ``y_hat`` matches. A short
+  chain of ``DFFHQx4_ASAP7_75t_R`` cells alone (three direct links and one
+  through an inverter) shifts correctly in Verilator and in Icarus, so the
+  race depends on how Verilator orders a large netlist.
+
+We changed no RTL. The checks that avoid the race agree with it, and an
+RTL change that only moved the race would hide it. The tbr_rot result in
+the table stays a fail until the gate-level testbench has a flop model or
+a schedule that cannot race.
 
 The tbr_srch run built in 41.5 minutes (6.4 GB in Verilator, four engine
 netlists), and the target's limit (``TEST_TIMEOUT``, 900 seconds) stopped

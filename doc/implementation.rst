@@ -678,9 +678,9 @@ that no make target runs:
   We take this to be a race of the cell models' zero-delay UDP flops in
   Verilator's schedule, not a fault of the netlist.
 - The same current netlist, with the same stimulus and its readies driving
-  it, runs in Icarus Verilog for 300 cycles and gives 137 lattice records,
-  every one in subcarrier order. That bench checks the order only, not
-  the record contents.
+  it, runs in Icarus Verilog for 300 cycles and gives 137 lattice records.
+  Every one is bit for bit equal to the record that the RTL gives in
+  Verilator for the same stimulus.
 - In the older netlist the datapath stages, which have logic between their
   flops, keep their timing in Verilator, since ``y_hat`` matches. A short
   chain of ``DFFHQx4_ASAP7_75t_R`` cells alone (three direct links and one

@@ -655,7 +655,8 @@ tbr_disp stops the test. ``random`` and ``abort`` stop on the same
 assertion, and ``regs`` passes. With the netlist of the current RTL
 (credits of nine and a four-entry head FIFO, 85,571 cells in the synthesis
 report), ``make gate-smoke UNIT=tbr_rot`` fails the same way at 2,815 ns,
-after a testbench build of 19 minutes.
+after a testbench build of 19 minutes, and ``make gate-check UNIT=tbr_rot``
+passes.
 
 We traced the fault to the simulation of the netlist in Verilator rather
 than to the RTL or to synthesis. These results come from one-off benches

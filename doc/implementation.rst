@@ -545,7 +545,7 @@ Unit       Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted 
 =========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
 tbr_cmd    5407   867    0       217.6     387.7     69.9     7.9      0         0    90 min    pass
 tbr_egr    7268   1273   3       407.5     477.2     50.6     8.2      0         0    128 min   pass
-tbr_disp                                                                                        not finished
+tbr_disp   13796  2203   3       298.1     424.5     12.1     -9.0     0         0    100 min   fail, hold at BC
 tbr_ing                                                                                         not finished
 =========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
 
@@ -562,8 +562,13 @@ from a flop (``o_m_tuser``, 8.2 ps). Detailed routing took 99 of the
 128 minutes and 3.6 GB, in five passes of the detailed router (2,493
 violations after the first).
 
-tbr_disp and tbr_ing were started after these two, each once enough memory
-was free, and had not finished when these figures were recorded.
+tbr_disp routes with every net wired and no DRC marker, and meets setup at
+both corners, but misses hold at the fast corner by 9.0 ps, from a read
+pointer of a carrier queue (``rd_ptr_r``) into the address pin of its RAM
+macro. This was its first attempt. Its run stopped once in detailed routing
+when the job that started it ended, and was restarted from the global
+route, so the run time counts both parts. tbr_ing had not finished routing
+when these figures were recorded.
 
 Gate-level simulation
 ---------------------
@@ -717,10 +722,10 @@ synthesized, as described below.
 Not run
 -------
 
-- ``make synth-link`` to a verdict, as described under Whole-design
-  synthesis.
-- ``make pnr UNIT=tbr_egr`` to the end, and ``make pnr`` on any other unit
-  than tbr_cmd.
+- ``make synth`` as one target, so its wall time is not measured.
+- ``make synth-unit UNIT=tbr_rot`` on the resized credits and head FIFO.
+- ``make pnr`` on tbr_llr, tbr_rot and tbr_qr, and ``make pnr-parts`` on
+  tbr_srch and tbr_irc. ``make pnr UNIT=tbr_ing`` to its end.
 - ``make gate-check`` on tbr_irc and tbr_qr, and ``make gate-smoke`` on
   tbr_irc and tbr_qr, as described under gate-level simulation.
 - ``make gate-smoke UNIT=tbr_srch`` to its end.

@@ -586,8 +586,8 @@ Three further figures are printed and are not pass criteria:
 
 The ``test-long`` figures below come from one run of ``make test-long
 JOBS=2 COVERAGE=0`` as a whole, on seed 1, on a machine shared with
-synthesis runs. The ``test-top`` figures come from one run of ``make
-test-top JOBS=2 COVERAGE=0`` on the same machine. Latency is in cycles from
+synthesis runs. The ``test-top`` figures come from the test stage of one
+run of ``.ci/run``. Latency is in cycles from
 the last input beat of an RE.
 
 .. list-table::
@@ -606,110 +606,105 @@ the last input beat of an RE.
      - large
      - ``test-long``
      - 26,208
-     - 572, 556.2
-     - 1,471
-     - 200
+     - 573, 555.2
+     - 1,513
+     - 203
      - 0
    * - ``perf_full +IRC=1``
      - large
      - ``test-long``
      - 26,208
-     - 584, 564.7
-     - 1,574
-     - 205
+     - 582, 563.7
+     - 1,645
+     - 239
      - 0
    * - ``perf_full +SYMBOLS=1 +IRC=1``
      - large
      - ``test-top``
      - 6,552
-     - 580, 564.6
-     - 429
-     - 70
+     - 577, 563.6
+     - 368
+     - 81
      - 0
    * - ``perf_full``
      - small
      - ``test-long``
      - 13,104
-     - 343, 327.8
-     - 11
+     - 343, 326.4
+     - 29
      - 0
      - 0
    * - ``perf_full +IRC=1``
      - small
      - ``test-long``
      - 13,104
-     - 355, 335.8
-     - 7
+     - 350, 334.4
+     - 32
      - 0
      - 0
    * - ``perf_full +SYMBOLS=1 +IRC=1``
      - small
      - ``test-top``
      - 3,276
-     - 350, 335.7
-     - 0
+     - 349, 334.3
+     - 8
      - 0
      - 0
    * - ``easy_noise_full``
      - large
      - ``test-long``
      - 6,552
-     - 649, 565.8
-     - 1,626
-     - 143
+     - 650, 565.6
+     - 1,833
+     - 125
      - 0
    * - ``snr_sweep``
      - large
      - ``test-long``
      - 32,760
-     - no verdict in 900 s
-     - (none)
-     - (none)
-     - (none)
+     - 587, 553.3
+     - 1,143
+     - 402
+     - 0
    * - ``snr_sweep``
      - small
      - ``test-long``
      - 32,760
-     - no verdict in 900 s
-     - (none)
-     - (none)
-     - (none)
+     - 339, 323.0
+     - 14
+     - 0
+     - 0
 
-The runs that finished passed, so both builds hold the throughput and
-latency targets over full symbols at irc=0 and irc=1. On pure noise the
-large build spends all but a few REs at their cap, and an RE waits at most
-10 cycles longer in tbr_disp than the fastest one. tbr_disp loads at most
+Every run passed, so both builds hold the throughput and latency targets
+over full symbols at irc=0 and irc=1. On pure noise the large build spends
+all but a few REs at their cap, and an RE waits at most 11 cycles longer in
+tbr_disp than the fastest one. tbr_disp loads at most
 one RE a cycle, and in ``perf_full``, its short variant and
 ``easy_noise_full`` every lost slot fell in a cycle in which another engine
 was loaded. In ``easy_noise_full`` the bonus caps after the easy stretch ask
 for more engine slots than the line delivers, so the noise REs queue in
-tbr_disp for up to 85 cycles beyond the fastest (25 cycles on average). A
-carrier held at most 98 reorder slots there, so the reorder window never
+tbr_disp for up to 86 cycles beyond the fastest (25 cycles on average). A
+carrier held at most 100 reorder slots there, so the reorder window never
 stalled the pool. The small build never filled a result buffer.
 
-The whole ``make test-long`` took 60 minutes with two tests at a time, and
-12 of its 15 tests passed. ``snr_sweep`` on both builds and ``robust_full``
-gave no verdict within the 900-second limit per test (``TEST_TIMEOUT``),
-because the machine ran at a load of about 24 on 8 cores. Their logs are
-empty, since the simulator's buffered output was lost when the limit ended
-the run. The three are listed as known issues. Run alone afterwards, started
-as ``make test-long`` starts it but with a one-hour limit, ``snr_sweep``
-passed on both builds in about 8.5 minutes each. Its worst and mean latency
-were 585 and 554.3 cycles in the large build and 339 and 324.6 cycles in the
-small build, with ``TREADY`` never low.
+The first whole ``make test-long`` ran on a machine at a load of about 24
+on 8 cores, and ``snr_sweep`` on both builds and ``robust_full`` gave no
+verdict within the 900-second limit per test that it then had. The long
+tests now have an hour each (``LONG_TEST_TIMEOUT``). That run also showed
+tbr_rot passing erased REs at 5 in 9 cycles, which broke the close-out
+bound of ``robust_full`` (2,739 cycles against 2,227). tbr_rot's credits now
+cover its 9-cycle round trip.
 
-``robust_full`` fails its close-out check when run alone, started as ``make
-test-long`` starts it but with a one-hour limit. In the mixed run carrier 0 counted 2 framing errors, 171
-saturated REs, 24 rank-deficient groups and 8,004 cap hits, all equal to the
-model, and carrier 1's 4,914 beats matched its own run alone. The truncated
-symbol lacked 1,638 REs, and ``TREADY`` was low for 2,739 cycles after it,
-against a bound of 2,227 cycles (the last RE ahead of the close-out left
-557 cycles into the stall and carrier 1 had nothing in flight). tbr_rot
-passes a run of erased REs at 5 in 9 cycles rather than one a cycle. Its
-five output credits cover the 8 cycles a rotated RE holds one, at an RE
-every 2 cycles, but an erased RE issued every cycle holds its credit for 9.
-``TREADY`` was low for 12,729 cycles of the whole mixed run. The test does
-not require ``TREADY`` to stay high outside the close-out.
+On this release ``make test-long`` passed whole, 15 of 15 tests in
+20 minutes with two tests at a time. In ``robust_full`` the truncated
+symbol lacked 1,638 REs, and ``TREADY`` was low for 1,696 cycles after it,
+against a bound of 2,225 cycles (the last RE ahead of the close-out left
+555 cycles into the stall, and carrier 1 had nothing in flight).
+``TREADY`` was low for those 1,696 cycles only in the whole mixed run.
+Carrier 0's counters equalled the model's and carrier 1's beats matched its
+own run alone. ``snr_sweep`` gave a worst and mean latency of 587 and 553.3
+cycles in the large build and 339 and 323.0 cycles in the small build, with
+``TREADY`` never low.
 
-The 57 short tests all passed in that run of ``make test-top``, which took
-15 minutes.
+The 57 short tests passed in a run of ``make test-top`` made after the
+close-out check was added, in 15 minutes.

@@ -634,6 +634,14 @@ tbr_llr proof takes about 6 minutes since the selection was registered,
 against 1 before. During the second run the linked timing of ``make synth``
 took the machine's whole memory for some minutes.
 
+A third run, after the rework of tbr_qr, the resized tbr_rot, the stage
+proof of the large leaf merge and the near-zero QR test, took 64.9 minutes
+(3,895 s) and 7,554 CPU seconds under the same pinning and ended with 65
+passed, 0 failed. Its stages took, wall and CPU in minutes: lint 3.8 and
+0.8, elab 10.9 and 3.3, formal 58.4 and 35.9, tb-small 10.1 and 4.2,
+tb-large 17.4 and 9.3, test 41.5 and 27.1, coverage 5.9 and 10.1, and
+mutants 52.4 and 35.3.
+
 The mutant stage was then made cheaper (unmodified copy without coverage,
 longest rows first, shared cells merged before each proof, see Mutants).
 We measured it alone with ``make mutants`` on a clean clone, pinned to two

@@ -84,73 +84,91 @@ the mutant builds and repeated runs cheap.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Unit benches, model self-tests, the py3gpp check, the SVA twins of the proofs and the top-level tests of both builds |
 | `make elab` | Yosys reads both builds and fails on a latch, undriven or multiply driven net, or a loop inside a module |
-| `make test-long` | Longer random and stress runs |
+| `make test-long` | Full-symbol line-rate, SNR sweep, robustness and long random runs |
 | `make accuracy` | Accuracy targets on the C model |
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | Line, branch and cover-point coverage of the top-level tests and the QR, engine and LLR benches |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its test |
-| `make synth-engine` | One engine synthesized and timed before placement |
-| `make synth` | The whole large build synthesized unit by unit, linked and timed at both corners |
-| `make synth-unit UNIT=...`, `make pnr UNIT=...`, `make gate-check UNIT=...` | Stock OpenROAD flow per unit, see `doc/implementation.rst` |
+| `make synth-engine`, `make place-engine` | One engine synthesized and timed, before and after placement |
+| `make synth` | The whole large build synthesized unit by unit, linked and timed at both corners (`make synth-abstract` and `make synth-link` run its steps alone) |
+| `make synth-unit UNIT=...` | One unit of the large build synthesized and timed |
+| `make pnr UNIT=...`, `make pnr-parts UNIT=...` | One unit of the small build, or its parts, through detailed routing |
+| `make gate-check UNIT=...`, `make gate-smoke UNIT=...` | One unit's small-build netlist from X through reset, or in place of its RTL in the top-level `smoke` test |
 
-## Measured results
+`doc/implementation.rst` describes the flow targets and their results.
 
-Figures measured in this repository, each with the make target that ran it.
-Targets are the specification's. The line-rate rows of `make test-long` ran
-one test at a time, before the whitening rework, the engine retiming and the
-registered result selection of tbr_llr were merged. All three leave the LLRs
-bit for bit as they were, and the selection can add a cycle to an RE's
-latency, but the latencies of those rows were not measured again.
+## Release 1.0
+
+This release has every feature listed above in RTL, in both builds, tested
+at the top level against the C model, with no known data corruption or
+hang. Its physical sign-off is not complete: `make pnr` passes on two units
+so far, and the gate-level top-level test has not run on every unit, as the
+list below and the known issues say. The figures below were measured on
+this repository, each with the make target that ran it. Targets are the
+specification's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Input rate, large build, both carriers, group 4, pure noise | 0.5 RE/cycle, no backpressure | 0.501 RE/cycle, TREADY never low | `make test` (`perf`, large) |
-| Latency from last input beat to LLRs, large build | 1,024 cycles | worst 568, mean 544 | `make test` (`perf`, large) |
-| Same, one full symbol of 3,276 REs per carrier, irc=1 | 1,024 cycles, no backpressure | worst 580, mean 565, TREADY never low | `make test` (`perf_full +SYMBOLS=1 +IRC=1`, large) |
-| Same, 4 full symbols per carrier, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 594 and 603, mean 577 and 586, TREADY never low | `make test-long` (`perf_full`, large) |
-| Same, SNR stepping from -5 to 40 dB over ten full symbols | 1,024 cycles, no backpressure | worst 609, mean 575 | `make test-long` (`snr_sweep`, large) |
-| Same after an easy stretch followed by noise, both carriers | 1,024 cycles | worst 668 | `make test-long` (`easy_noise_full`) |
-| Engine slots lost while REs waited, and result-buffer waits, 4 full symbols | | 1,504 slots and 141 waits in 26,208 REs | `make test-long` (`perf_full`, large) |
-| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 340 cycles (one full symbol at irc=1: 0.250 RE/cycle, worst 350) | `make test` (`perf`, small) |
-| Same, 4 full symbols, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 365 and 374 cycles, TREADY never low | `make test-long` (`perf_full`, small) |
+| Latency from last input beat to LLRs, large build | 1,024 cycles | worst 566, mean 543 | `make test` (`perf`, large) |
+| Same, one full symbol of 3,276 REs per carrier, irc=1 | 1,024 cycles, no backpressure | worst 577, mean 564, TREADY never low | `make test` (`perf_full +SYMBOLS=1 +IRC=1`, large) |
+| Same, 4 full symbols per carrier, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 573 and 582, mean 555 and 564, TREADY never low | `make test-long` (`perf_full`, large) |
+| Same, SNR stepping from -5 to 40 dB over ten full symbols | 1,024 cycles, no backpressure | worst 587, mean 553, TREADY never low | `make test-long` (`snr_sweep`, large) |
+| Same after an easy stretch followed by noise, both carriers | 1,024 cycles | worst 650 | `make test-long` (`easy_noise_full`) |
+| Engine slots lost while REs waited, and result-buffer waits, 4 full symbols | | 1,513 slots and 203 waits in 26,208 REs | `make test-long` (`perf_full`, large) |
+| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 339 cycles (one full symbol at irc=1: worst 349) | `make test` (`perf`, small) |
+| Same, 4 full symbols, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 343 and 350 cycles, TREADY never low | `make test-long` (`perf_full`, small) |
 | Robustness mix on full symbols, other carrier against a clean run of its own input | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`) |
+| Input stall after a truncated symbol of 1,638 missing REs | the interface specification's bound, 2,225 cycles here | 1,696 cycles | `make test-long` (`robust_full`) |
 | Head-of-line drain after a long sink stall | | 1.00 RE/cycle | `make test` (`hol_drain`) |
 | 4x4 16-QAM vector error rate at 1e-2 vs exhaustive ML, seeds 1, 2, 3 | within 0.3 dB | 0.18, 0.19, 0.17 dB (60,000 vectors a point) | `make accuracy` |
 | Whitening, 2 layers of 16-QAM with one interferer at 0 to 40 dB above the noise, irc=1 vs float ML on the whitened signal | within 0.3 dB | 0.00 to 0.03 dB (40,000 vectors a point) | `make accuracy` |
 | 4x4 64-QAM at 24 dB, LLR signs agreeing with unbounded max-log where above 1.0 | at least 99% | 99.83% | `make accuracy` |
-| Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers | | 0.125%, 0.013%, 0 of groups; rank-2 74.8%, 90.1%, 96.7% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
-| tbr_qr latency and rate | 320 cycles, 1 group per 8 cycles | 310 cycles, 8 cycles | `make test-qr` |
+| Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers | | 0.125%, 0.013%, 0 of groups; rank-2 74.7%, 90.5%, 97.0% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
+| tbr_qr latency and rate | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
 | tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 76 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
+| tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,491,442 cells (186,513 um2), +1,367 and +1,488 ps | `make synth-unit UNIT=tbr_qr` |
+| Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +171 and +426 ps, smallest link +605 ps (engine load ready into tbr_disp) | `make synth-link` |
 | Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
-| Proofs | | 28 pass: 21 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 99.6% lines (3,086 of 3,099), 98.8% branches (856 of 866), 69 of 69 points | `make coverage` |
+| Layout, small build, tbr_cmd and tbr_egr | every net routed, no DRC, no negative setup or hold at either corner | both pass: worst hold +7.9 and +8.2 ps at the fast corner | `make pnr UNIT=tbr_cmd`, `make pnr UNIT=tbr_egr` |
+| Proofs | | 29 pass: 22 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
+| Line and branch coverage, cover points | 90%, every point | 98.5% lines (3,154 of 3,202), 96.4% branches (840 of 871), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
-| `make ci` on this machine | 120 minutes on 2 cores | 64 minutes on 2 cores (`taskset -c 0,1`, JOBS=2, 7,408 CPU seconds; `.ci/run` on a clean clone, 65 passed, 0 failed) | `.ci/run` |
+| `make ci` on this machine | 120 minutes on 2 cores | 65 minutes on 2 cores (`taskset -c 0,1`, JOBS=2, 7,554 CPU seconds; `.ci/run` on a clean clone, 65 passed, 0 failed) | `.ci/run` |
 
 Per-unit synthesis of the large build (`make synth-unit`) passes at the slow
-corner for tbr_cmd (+237 ps), tbr_ing (+982 ps), tbr_irc (+557 ps), tbr_rot
-(+1,092 ps), tbr_disp (+115 ps), tbr_srch (+229 ps), tbr_llr (+634 ps) and
-tbr_egr (+302 ps), with the reorder and wait buffers on fakeregfile macros.
-tbr_qr fails (-94 ps), as the known issues say.
-`doc/implementation.rst` has the details.
+corner for every unit: tbr_cmd (+237 ps), tbr_ing (+982 ps), tbr_irc
+(+557 ps), tbr_qr (+1,367 ps), tbr_rot (+1,092 ps, before its credits
+and head FIFO were resized), tbr_disp (+115 ps),
+tbr_srch (+229 ps), tbr_llr (+634 ps) and tbr_egr (+302 ps), with the
+reorder, wait and tag buffers on fakeregfile macros.
+
+### What was run and what was not
+
+- `make test-long` ran whole on this release, 15 passed and 0 failed in 20 minutes with `JOBS=2`.
+- `make synth-link` timed the linked large build with the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists. The other units were linked with their real logic. `make synth` has not run as one target, and its wall time is not measured.
+- `make pnr` routed tbr_cmd and tbr_egr. tbr_disp routed with every net wired and no DRC marker, but misses hold at the fast corner by 9 ps on its first attempt, from a queue read pointer into a RAM macro's address pin. tbr_ing had not finished routing. tbr_llr (60,006 cells) and tbr_rot (76,763) are past the 40,000-cell guide and have no parts or size parameter for a reduced layout. tbr_srch and tbr_irc have their parts defined for `make pnr-parts`, which has not run. tbr_qr has not been laid out.
+- `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr. It has not run on tbr_irc (its 1.08 million cells do not fit Icarus here) or on tbr_qr.
+- `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp and tbr_llr. On tbr_rot it fails in Verilator, while the same netlist matches the RTL record for record in Icarus Verilog (see the known issues). It did not finish on tbr_srch within the test time limit and was not run on tbr_irc and tbr_qr. The whole small-build netlist has not been simulated.
+- `make accuracy` ran on the model of this release.
 
 ## Known issues
 
-- Whole-design synthesis (`make synth`) synthesizes every part of the large build but has not timed the linked design. OpenROAD linked the 4.6 million cells and was stopped at 23.1 GB, the whole of this machine's memory, before any path was timed. tbr_qr (3.0 million cells) and perhaps tbr_irc are to be timed through abstract views, as the engine is.
-- tbr_qr misses timing at the unit level by 94 ps at the slow corner (`make synth-unit UNIT=tbr_qr`), from its output FIFO's count to `o_grp_ready`. One compare on that count advances the whole pipeline (159,477 flops) and gates `o_grp_ready`. The room flag is to be registered a cycle ahead and `o_grp_ready` is to leave a flop.
-- `make synth` takes over two hours here, against the aim of well under two: Yosys spends 2 hours 10 minutes on tbr_qr (1 hour 52 minutes of CPU), even with the ABC area script, because ABC maps each of its 228 CORDIC stage instances apart.
-- tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2). tbr_qr is 345,612 um2, more than all other units together, and its area has not been reviewed.
+- `make test-qr-tiny` fails, and is listed as a known issue. A row of tbr_qr that sits a level out is scaled by four shift-and-add factors whose shifts round towards minus infinity, so on near-zero 1024-QAM channels (entries of about one input LSB) a few groups in 3,000 exceed the QR bench's forward sigma G tolerance. RTL and model agree bit for bit, and the accuracy targets hold. Carrying guard bits through the four factors would remove the bias.
+- `make gate-smoke UNIT=tbr_rot` fails in Verilator, which runs the control pipeline of the tbr_rot netlist two stages short. The same netlist matches the RTL record for record in Icarus Verilog, so the fault is taken to be a race of the cell models in Verilator's schedule. `doc/implementation.rst` has the trace.
+- Layout passes on tbr_cmd and tbr_egr only. tbr_disp misses hold at the fast corner by 9 ps after one attempt (`make pnr UNIT=tbr_disp`), and tbr_ing has not finished routing. tbr_llr and tbr_rot are past the 40,000-cell guide in the small build and need a size parameter for a reduced layout, tbr_srch and tbr_irc have their parts defined but not laid out, and tbr_qr has no layout plan yet.
+- The gate-level reset check has not run on tbr_irc and tbr_qr, and the gate-level top-level test has not run on tbr_irc and tbr_qr, nor to its end on tbr_srch, whose engine netlists ran past the test time limit.
+- `make synth` has not run as one target, so its wall time against the aim of well under two hours is not measured. Its longest chain, tbr_irc with its view and the linked timing, took about 1 hour 54 minutes on a loaded machine.
+- The tbr_rot synthesis figures, and the tbr_rot netlist in the linked timing, predate the resizing of its credits and head FIFO, which adds about 3,600 flops in the large build. The head FIFO has 4 entries where 3 would do, because the count assertion of `tbr_fifo` fails lint at a depth of 2^k - 1.
+- tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
-- `make pnr UNIT=tbr_cmd` (small build) routes with no DRC violation and meets setup, but misses hold at the fast corner by 31 ps on outputs driven straight from flops, because the constraint's 100 ps virtual-clock latency exceeds tbr_cmd's own clock tree. `make pnr UNIT=tbr_egr` did not finish.
-- `.ci/run` takes 64 minutes on 2 cores of this machine, inside the 120-minute limit but over the half-hour aim. The proofs took 58 minutes of that run and the mutant stage 56, sharing the two cores. `make mutants` alone takes 19 minutes there (32 CPU minutes).
+- `.ci/run` takes 65 minutes on 2 cores of this machine, inside the 120-minute limit and under 90 minutes, but over the half-hour aim. The proofs (36 CPU minutes) and the mutant stage (35 CPU minutes) take the most, and they share the two cores with the tests.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_step bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
-- The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (141 waits over 4 full symbols on both carriers).
+- The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (203 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.
 - The QR bench's forward error bounds for R and G include the conditioning of the rows above, a widening made after seed 55 exceeded the previous bound while the backward error check passed.
-- The tbr_ing progress proof is bounded (40 cycles, num_re of 1), and two unbounded attempts did not close. The engine proofs are bounded (20 cycles in the small build, 16 in the large, caps up to 6, with the expansion datapath abstracted), and so is the proof of tbr_disp with tbr_egr (16 and 12 cycles). The large build's leaf merge has no proof, because it did not close in 30 minutes.
-- `make test-long` has not been run as a whole after the merge. Its new tests ran one at a time before it.
-- In `robust_full`, TREADY is low for about 2,900 cycles of the mixed carrier's run, mostly while a truncated symbol is closed out at one erased RE a cycle. The test does not require TREADY to stay high there.
+- The engine proofs are bounded (20 cycles in the small build, 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (16 and 12 cycles) and the tbr_ing progress proof (40 cycles, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 minutes each against a one-minute guide, mostly in Verilator compilation.
 
 py3gpp 0.6.0 has no 1024-QAM and its soft demodulator covers only QPSK and

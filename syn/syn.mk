@@ -88,7 +88,7 @@ synth-block-%: synth-part-%
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-abstract UNIT=$*
 
 # The unit's own check and its views come from one OpenROAD run on the
-# existing netlist, so tbr_qr's 3 million cells are read once. A unit that
+# existing netlist, so tbr_qr's 1.5 million cells are read once. A unit that
 # fails its check still gets its views, so that its links are timed, and the
 # linked run then fails on the unit's summary.
 synth-abstract:

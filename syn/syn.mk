@@ -84,8 +84,12 @@ synth-part-%:
 	$(call orfs,$(SYN_BUILD)/large-$*,$*,large) $(call part_netlist,$*) \
 	  > $(SYN_BUILD)/large-$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/large-$*/synth.log; exit 1; }
 
+# The views of tbr_qr and tbr_irc take 9.3 GB and 7.5 GB, so they are made
+# one at a time.
 synth-block-%: synth-part-%
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-abstract UNIT=$*
+	@mkdir -p $(SYN_BUILD)
+	@flock $(SYN_BUILD)/abstract.lock \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-abstract UNIT=$*
 
 # The unit's own check and its views come from one OpenROAD run on the
 # existing netlist, so tbr_qr's 1.5 million cells are read once. A unit that

@@ -37,5 +37,6 @@ export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP ?= 1
 
 # Hold is repaired on estimated parasitics and signed off on extracted ones,
-# so the repair keeps 10 ps in hand.
-export HOLD_SLACK_MARGIN ?= 10
+# so the repair keeps 30 ps in hand. With 10 ps, extraction took 19 ps back
+# on the read address of a RAM macro in tbr_disp at the fast corner.
+export HOLD_SLACK_MARGIN ?= 30

@@ -30,6 +30,11 @@ LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_ing:u_irc u_irc:u_ing u_irc:u_cmd \
 
 .PHONY: synth synth-top-shell synth-unit synth-units pnr pnr-parts gate-netlist gate-check gate-smoke
 
+# A module synthesized as a part of a larger unit can set its own flow
+# variables, such as the parameters of the instance it stands for
+# (SYNTH_SLANG_ARGS=-G...) or the children it leaves as black boxes
+# (SYNTH_BLACKBOXES), in PART_ARGS_<module>.
+
 # STOCK FLOW
 # Arguments: work folder, top module, build. Our own make flags are dropped,
 # so the flow runs serially with its own defaults.
@@ -37,7 +42,7 @@ orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   make --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk TBR_ROOT=$(CURDIR) \
   WORK_HOME=$(abspath $(1)) DESIGN_NAME=$(2) TBR_BUILD=$(3) NUM_CORES=$(SYN_CORES) \
-  $(if $(filter $(2),$(SYN_AREA_UNITS)),ABC_AREA=1)
+  $(if $(filter $(2),$(SYN_AREA_UNITS)),ABC_AREA=1) $(PART_ARGS_$(2))
 
 # Arguments: work folder, top module, build, stage, and for a linked design
 # the netlist to time instead of the flow's database and the views of its

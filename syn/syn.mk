@@ -30,11 +30,6 @@ LINKS_tbr_top := u_cmd:u_ing u_ing:u_cmd u_ing:u_irc u_irc:u_ing u_irc:u_cmd \
 
 .PHONY: synth synth-top-shell synth-unit synth-units pnr pnr-parts gate-netlist gate-check gate-smoke
 
-# A module synthesized as a part of a larger unit can set its own flow
-# variables, such as the parameters of the instance it stands for
-# (SYNTH_SLANG_ARGS=-G...) or the children it leaves as black boxes
-# (SYNTH_BLACKBOXES), in PART_ARGS_<module>.
-
 # STOCK FLOW
 # Arguments: work folder, top module, build. Our own make flags are dropped,
 # so the flow runs serially with its own defaults.
@@ -42,7 +37,7 @@ orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   make --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk TBR_ROOT=$(CURDIR) \
   WORK_HOME=$(abspath $(1)) DESIGN_NAME=$(2) TBR_BUILD=$(3) NUM_CORES=$(SYN_CORES) \
-  $(if $(filter $(2),$(SYN_AREA_UNITS)),ABC_AREA=1) $(PART_ARGS_$(2))
+  $(if $(filter $(2),$(SYN_AREA_UNITS)),ABC_AREA=1)
 
 # Arguments: work folder, top module, build, stage, and for a linked design
 # the netlist to time instead of the flow's database and the views of its
@@ -158,15 +153,20 @@ PNR_PARTS_tbr_srch := tbr_srch_expand tbr_list
 PNR_PARTS_tbr_irc := tbr_irc_factor tbr_irc_apply
 PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
 
+# A part can set its own flow variables in PART_ARGS_<module>, such as the
+# parameters of the instance it stands for (SYNTH_SLANG_ARGS=-G...). They
+# apply to the layout alone, never to the large build's synthesis. The flow
+# has no view of a black box (SYNTH_BLACKBOXES), so a part that keeps one
+# synthesizes but cannot be placed.
 pnr:
 	@mkdir -p $(SYN_BUILD)/small-$(UNIT)
-	$(call orfs,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small) synth
+	$(call orfs,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small) $(PART_ARGS_$(UNIT)) synth
 	@cells=$$(awk '/ cells$$/ { count = $$1 } END { print count + 0 }' $(PNR_STAT)); \
 	echo "$(UNIT) small build, synthesis: $$cells cells"; \
 	[ $$cells -gt 0 ] && [ $$cells -le $(PNR_MAX_CELLS) ] || \
 	  { echo "$(UNIT) is past $(PNR_MAX_CELLS) cells, $(if $(PNR_PARTS_$(UNIT)),lay out its parts with make pnr-parts,and it has no parts)"; exit 1; }
-	$(call orfs,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small) route
-	$(call sta_check,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small,route)
+	$(call orfs,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small) $(PART_ARGS_$(UNIT)) route
+	$(call sta_check,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small,route,,$(PART_ARGS_$(UNIT)))
 
 # Every part is laid out, and the verdicts are collected at the end
 pnr-parts:

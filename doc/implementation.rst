@@ -514,9 +514,9 @@ synthesized as a top of its own from the small build's file list, so it
 keeps the small build's sizes. The glue logic in the unit's own module is not
 laid out this way.
 
-=========  ===========  ==========================================================
+=========  ===========  ====================================================================================
 Unit       Synthesized  How it is laid out
-=========  ===========  ==========================================================
+=========  ===========  ====================================================================================
 tbr_cmd    4,946        Whole
 tbr_egr    7,274        Whole
 tbr_disp   13,701       Whole
@@ -525,8 +525,8 @@ tbr_llr    60,006       Not laid out, one module with no parts
 tbr_rot    76,763       Not laid out, one module with no parts
 tbr_srch   94,471       By parts: ``tbr_srch_expand`` and ``tbr_list``
 tbr_irc    not run      By parts: ``tbr_irc_factor`` and ``tbr_irc_apply``
-tbr_qr     not run      Left out while its pipeline is reworked
-=========  ===========  ==========================================================
+tbr_qr     not run      By parts: ``tbr_qr_scale``, ``tbr_qr_step``, ``tbr_qr_cordic`` and ``tbr_qr_out``
+=========  ===========  ====================================================================================
 
 The synthesized cell counts are printed by ``make pnr UNIT=<unit>`` before
 placement. tbr_llr and tbr_rot hold their datapath in a single module, and
@@ -534,8 +534,45 @@ the small build is the smallest size the RTL offers, so neither can be laid
 out here at reduced size or by parts. A reduced layout of either needs a
 size parameter that the RTL does not have yet. ``tbr_irc_apply`` is laid out
 with its default side field of one bit, which leaves its arithmetic as it is
-in the unit. The parts of tbr_qr are to be chosen once its rework lands,
-because the rework changes its pipeline.
+in the unit.
+
+tbr_qr instantiates ``tbr_qr_cordic`` 114 times in the small build, 57 times
+in each of its two steps, so it is laid out as one copy of each distinct
+block. Each part takes the parameters of the instance it stands for, given
+in ``PART_ARGS_<module>`` in ``syn/syn.mk``:
+
+=================  ==============================================  ===========
+Part               Stands for                                      Synthesized
+=================  ==============================================  ===========
+``tbr_qr_scale``   ``u_scale`` with its ``tbr_qr_rsqrt``           36,027
+``tbr_qr_step``    The first step, its CORDIC stages black boxes   25,224
+``tbr_qr_cordic``  Level 3, iteration 1 of the first step          3,304
+``tbr_qr_out``     ``u_out``                                       33,537
+=================  ==============================================  ===========
+
+The counts were measured with ``make pnr UNIT=<part> PNR_MAX_CELLS=0``,
+which stops after synthesis. For ``tbr_qr_step`` the target stops before it
+prints the count, as described below, so its figure is read from the
+synthesis report of that run (``synth_stat.txt``). It includes the 57
+black-box instances, which carry no logic, and six fakeregfile macros, five
+for the reorder RAM and one for the tag delay line.
+
+We took the first step because only it computes the column keys and
+compares them for the pivot, and it has six rows against five in the last
+step. The stage is set to ``ROWS=6``, ``LEVEL=3``, ``ITER=1``, ``IN_W=28``
+and ``OUT_W=28``. Level 3 holds the widest entries of the array (28 bits),
+and in its iterations 0 to 3 every row adds, either in a rotated pair or at
+the constant gain factor. Iteration 0 reads 27-bit entries from level 2, so
+iteration 1 is the widest stage.
+
+The layout of ``tbr_qr_step`` does not run yet. The flow writes the stages'
+parameters on the black-box instances, and OpenSTA's Verilog reader refuses
+them, so ``make pnr`` stops when the netlist is loaded. With the parameters
+removed, OpenROAD stops instead because a black box has no LEF master
+(ORD-2013). The step logic can be laid out once it sits in a module of its
+own, apart from the stages, or once every distinct stage has an abstract
+view. Until then ``make pnr-parts UNIT=tbr_qr`` fails for ``tbr_qr_step``.
+None of the four parts has been routed yet.
 
 Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, parasitics
 from OpenRCX, run time on two cores of a machine shared with other jobs):

@@ -10,19 +10,28 @@ rm -f "$results"/* "$coverage"/*
 touch "$coverage/started"
 cp "$list" "$coverage/list"
 
+# The simulator prints through stdio, which buffers a redirected stdout in
+# blocks. Line buffering keeps every finished line of a run that the time
+# limit kills.
 run_one() {
   local test=$1 bin=$2 id=$3 args=$4
-  local log=$logs/$id.log why
-  if [ -x "$build/tb/$bin/Vtbr_tb" ] &&
-    timeout "$limit" "$build/tb/$bin/Vtbr_tb" +TEST="$test" $args +verilator+rand+reset+2 \
-      +verilator+coverage+file+"$coverage/$id.dat" > "$log" 2>&1 &&
-    grep -q "^TEST PASSED" "$log"; then
-    echo "PASS  $id" > "$results/$id"
-    return
+  local log=$logs/$id.log why status=0
+  if [ -x "$build/tb/$bin/Vtbr_tb" ]; then
+    timeout "$limit" stdbuf -oL -eL "$build/tb/$bin/Vtbr_tb" +TEST="$test" $args \
+      +verilator+rand+reset+2 +verilator+coverage+file+"$coverage/$id.dat" > "$log" 2>&1 ||
+      status=$?
+    if [ "$status" -eq 0 ] && grep -q "^TEST PASSED" "$log"; then
+      echo "PASS  $id" > "$results/$id"
+      return
+    fi
   fi
   why=$(grep -m1 '^ERROR\|%Error\|TEST FAILED' "$log" 2> /dev/null | cut -c1-160)
   [ -x "$build/tb/$bin/Vtbr_tb" ] || why="testbench did not build"
-  [ -n "$why" ] || why="no verdict (timeout after ${limit}s?), see $log"
+  if [ "$status" -eq 124 ]; then
+    echo "NOT FINISHED: stopped by the ${limit}s time limit" >> "$log"
+    why="not finished, stopped by the ${limit}s time limit${why:+ after: $why}"
+  fi
+  [ -n "$why" ] || why="no verdict, see $log"
   if grep -q "^$id " "$known" 2> /dev/null; then
     echo "KNOWN $id: $why" > "$results/$id"
   else

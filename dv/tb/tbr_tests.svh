@@ -1585,7 +1585,7 @@ task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
     "random": test_random(12);
-    "random_long": test_random(60, 1'b1);
+    "random_long": test_random(200, 1'b1);
     "stall": test_stall(1);
     "stall_long": test_stall(4);
     "full_symbols": test_full_symbols();

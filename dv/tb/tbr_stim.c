@@ -75,9 +75,11 @@ static struct {
   double inr_db;     /* interferer over the white noise, overrides interferer above -100 */
   int zero_pivot;    /* covariance row and column cleared, antenna + 1, 0 for none */
   int noise_from;    /* RE index in the packet from which REs are pure noise, 0 for none */
+  int junk;          /* random bits and full-scale samples in every ignored field */
 } opt;
 
 static int packet_re; /* RE index within the packet being built */
+static int packet_irc;
 
 /* GRAY-MAPPED QAM, TS 38.211 Section 5.1 */
 static int pam_level(const int *bits, int m) {
@@ -117,6 +119,12 @@ static int16_t sat16(double v) {
 }
 
 static uint32_t pack_iq(int16_t i, int16_t q) { return (uint32_t)(uint16_t)i | ((uint32_t)(uint16_t)q << 16); }
+
+/* A sample word for an ignored position, full scale half of the time */
+static uint32_t junk_sample(void) {
+  if (rng_next() & 1) return (uint32_t)rng_next();
+  return (rng_next() & 1) ? pack_iq(32767, -32768) : pack_iq(-32768, 32767);
+}
 
 static int32_t sat32(double v) {
   double r = floor(v + 0.5);
@@ -174,11 +182,13 @@ static void emit(uint32_t *data, int last, int kind, int group_index, int carrie
   push_beat(&b);
 }
 
-static void channel_beats(const stim_group *g, int group_index, int carrier) {
+static void channel_beats(const stim_group *g, int layers, int rx, int group_index, int carrier) {
   uint32_t words[16] = {0};
   for (int r = 0; r < STIM_RX; r++)
     for (int l = 0; l < STIM_LAYERS; l++)
-      words[4 * r + l] = pack_iq(sat16(STIM_AMP * g->h_re[r][l]), sat16(STIM_AMP * g->h_im[r][l]));
+      words[4 * r + l] = opt.junk && (r >= rx || l >= layers)
+                             ? junk_sample()
+                             : pack_iq(sat16(STIM_AMP * g->h_re[r][l]), sat16(STIM_AMP * g->h_im[r][l]));
   emit(words, 0, 1, group_index, carrier, 0);
   emit(words + 8, 0, 1, group_index, carrier, 0);
 }
@@ -196,7 +206,7 @@ static void covariance_beats(const stim_group *g, int rx, int group_index, int c
     double d = (r < rx && r != cleared && !opt.sigma2_zero)
                    ? g->n0 + g->g_re[r] * g->g_re[r] + g->g_im[r] * g->g_im[r]
                    : 0.0;
-    words[r] = (uint32_t)sat32(scale * d);
+    words[r] = opt.junk && r >= rx ? (uint32_t)rng_next() : (uint32_t)sat32(scale * d);
   }
   for (int p = 0; p < 6; p++) {
     int i = pairs[p][0], j = pairs[p][1];
@@ -207,6 +217,10 @@ static void covariance_beats(const stim_group *g, int rx, int group_index, int c
     }
     words[4 + 2 * p] = (uint32_t)sat32(scale * re);
     words[5 + 2 * p] = (uint32_t)sat32(scale * im);
+    if (opt.junk && j >= rx) {
+      words[4 + 2 * p] = (uint32_t)rng_next();
+      words[5 + 2 * p] = (uint32_t)rng_next();
+    }
   }
   emit(words, 0, 2, group_index, carrier, 0);
   emit(words + 8, 0, 2, group_index, carrier, 0);
@@ -255,7 +269,7 @@ static void make_re(const stim_group *g, int layers, int rx, int qam, int irc, u
     int16_t i = sat16(STIM_AMP * y_re / (double)(1 << opt.exponent));
     int16_t q = sat16(STIM_AMP * y_im / (double)(1 << opt.exponent));
     if (saturate && r == 0) i = (rng_next() & 1) ? 32767 : -32768;
-    words[r] = pack_iq(i, q);
+    words[r] = opt.junk && r >= rx ? junk_sample() : pack_iq(i, q);
   }
 }
 
@@ -264,9 +278,16 @@ static void header_beat(int carrier, int symbol) {
   uint32_t words[8] = {0};
   double n0 = pow(10.0, -opt.snr_db / 10.0);
   double sigma2 = (opt.sigma2_zero || opt.boundary) ? 0.0 : STIM_AMP * STIM_AMP * n0;
+  int group_index = 0;
   words[0] = (uint32_t)(carrier & 1) | ((uint32_t)(symbol & 15) << 4) | ((uint32_t)(opt.exponent & 15) << 8);
   words[1] = sigma2 > 4294967295.0 ? 0xFFFFFFFFu : (uint32_t)floor(sigma2 + 0.5);
-  emit(words, 0, 0, 0, carrier, 0);
+  if (opt.junk) {
+    words[0] |= (uint32_t)rng_next() & 0xFFFFF00Eu;
+    if (packet_irc) words[1] = (uint32_t)rng_next();
+    for (int w = 2; w < 8; w++) words[w] = (uint32_t)rng_next();
+    group_index = (int)(rng_next() & 15);
+  }
+  emit(words, 0, 0, group_index, carrier, 0);
 }
 
 /* Errors a packet can carry */
@@ -291,6 +312,7 @@ int tb_stim_packet(int carrier, int symbol, int num_re, int layers, int rx, int 
   int stop = 0;
 
   packet_re = 0;
+  packet_irc = irc;
   if (err != ERR_NO_HEADER) header_beat(carrier, symbol);
   for (int gi = 0; gi < groups && !stop; gi++) {
     stim_group g;
@@ -298,13 +320,13 @@ int tb_stim_packet(int carrier, int symbol, int num_re, int layers, int rx, int 
     make_group(&g, layers, rx, rank2);
 
     if (err == ERR_BAD_INDEX && channel_seen == err_arg) {
-      channel_beats(&g, gi + 1, carrier);
+      channel_beats(&g, layers, rx, gi + 1, carrier);
     } else if (err == ERR_BAD_KIND && channel_seen == err_arg) {
       uint32_t words[8] = {0};
       emit(words, 0, 3, gi, carrier, 0);
       emit(words, 0, 3, gi, carrier, 0);
     } else {
-      channel_beats(&g, gi, carrier);
+      channel_beats(&g, layers, rx, gi, carrier);
     }
     channel_seen++;
     if (irc) covariance_beats(&g, rx, gi, carrier);
@@ -314,6 +336,8 @@ int tb_stim_packet(int carrier, int symbol, int num_re, int layers, int rx, int 
       int res = (k + 1 < group) ? 2 : 1;
       make_re(&g, layers, rx, qam, irc, words);
       if (res == 2) make_re(&g, layers, rx, qam, irc, words + 4);
+      else if (opt.junk)
+        for (int w = 4; w < 8; w++) words[w] = junk_sample();
       re_beats_sent++;
       int last = re_beats_sent == total_re_beats;
       if (err == ERR_TRUNCATE && re_beats_sent == err_arg) {
@@ -350,6 +374,7 @@ int tb_stim_junk(int carrier, int beats, int tlast) {
 
 /* A lone header beat, with TLAST if asked */
 int tb_stim_header(int carrier, int symbol, int tlast) {
+  packet_irc = 0;
   header_beat(carrier, symbol);
   queue[queue_tail - 1].last = tlast != 0;
   return 1;
@@ -375,6 +400,7 @@ void tb_stim_option(const char *name, double value) {
   else if (!strcmp(name, "inr_db")) opt.inr_db = value;
   else if (!strcmp(name, "zero_pivot")) opt.zero_pivot = value < 0.0 ? 0 : (int)value + 1;
   else if (!strcmp(name, "noise_from")) opt.noise_from = (int)value;
+  else if (!strcmp(name, "junk")) opt.junk = value != 0.0;
   else abort();
 }
 

@@ -218,6 +218,7 @@ module tbr_tb;
   bit apb_last_slverr;
   longint apb_done_count = 0;
   int reset_request = 8;
+  bit apb_no_wait = 1'b0;  // only a PUSH write may hold PREADY low
 
   // Source
   int src_rate = 100;  // percent of cycles a ready beat is offered
@@ -498,6 +499,11 @@ module tbr_tb;
     return -1;
   endfunction
 
+  function automatic bit is_push_addr(int addr);
+    for (int c = 0; c < 2; c++) if (addr == tb_reg_addr("PUSH", c)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // MONITOR, MODEL CALLS AND DRIVERS
   always @(posedge clk) begin
     bit apb_done, apb_abort, s_accept, m_accept;
@@ -556,6 +562,8 @@ module tbr_tb;
       if (psel && penable && !pready) begin
         apb_wait++;
         if (apb_wait > PREADY_WAIT_MAX) error($sformatf("PREADY low for %0d cycles", apb_wait));
+        if (apb_no_wait && !(pwrite && is_push_addr(int'(paddr))))
+          error($sformatf("%s %03x held PREADY low", pwrite ? "write" : "read", paddr));
       end else apb_wait = 0;
 
       // Output stream

@@ -1575,6 +1575,462 @@ task automatic test_result_select_abort();
   end
 endtask
 
+// PUSH AND HEADER OF ONE CARRIER IN THE SAME CYCLE
+// Each run starts from reset with the staging registers of carrier c set and
+// a packet of the same symbol held back. The PUSH starts at a fixed cycle and
+// the packet is released so that its header is accepted at a chosen distance
+// from the cycle in which the PUSH completes. A header accepted up to that
+// cycle must miss the new descriptor, so its packet is dropped with one
+// framing error and the descriptor waits for the next header. A header one
+// cycle later takes it.
+localparam int COLLIDE_START = 2;  // cycles from the run's base to the APB access
+localparam int COLLIDE_LIMIT = 2000;
+
+// Releases the held source in cycle release_at after base and returns the
+// cycle in which the next header of carrier c is accepted, or -1
+task automatic release_header(input int c, input longint base, input int release_at,
+                              output longint header_at);
+  int seen = hdr_seen[c];
+  header_at = -1;
+  while (cycle < base + longint'(release_at)) tick();
+  src_enable = 1'b1;
+  for (int k = 0; k < COLLIDE_LIMIT && hdr_seen[c] == seen; k++) tick();
+  if (hdr_seen[c] != seen) header_at = cycle;
+endtask
+
+task automatic staging_write(input int c, input desc_s d);
+  apb_write(tb_reg_addr("DESC0", c), tb_reg_desc0(d.symbol, d.first_sc, d.num_re));
+  apb_write(tb_reg_addr("DESC1", c), tb_reg_desc1(
+            d.layers, d.rx, d.qam, d.group, d.list, d.llr_shift, d.irc));
+  apb_write(tb_reg_addr("DESC2", c), tb_reg_desc2(d.cap));
+endtask
+
+task automatic push_header_run(input int c, input int release_at, output longint delta);
+  desc_s d = make_desc(5, 8, 1, 2, 4, 4);
+  longint base, done_at, header_at;
+  int framing, queued, status;
+  bit missed;
+  reset_dut(4);
+  staging_write(c, d);
+  src_enable = 1'b0;
+  send(c, d);
+  base = cycle;
+  fork
+    release_header(c, base, release_at, header_at);
+    begin
+      wait_cycles(COLLIDE_START);
+      apb_write(tb_reg_addr("PUSH", c), 1);
+      done_at = cycle;
+    end
+  join
+  delta = header_at < 0 ? longint'(COLLIDE_LIMIT) : header_at - done_at;
+  if (header_at < 0) error($sformatf("carrier %0d header never accepted", c));
+  apb_read_mask(tb_reg_addr("PUSH_STATUS", c), -1, status);
+  drain();
+
+  // Up to the completion cycle the header misses the new entry
+  missed = delta <= 0;
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, framing);
+  apb_read_mask(tb_reg_addr("QUEUE", c), -1, queued);
+  $display("carrier %0d header %0d cycles after the PUSH completed: CNT_FRAMING %0d, QUEUE %0d",
+           c, delta, framing, queued);
+  if (framing != (missed ? 1 : 0) || queued != (missed ? 1 : 0) ||
+      packet_sizes[c].size() != (missed ? 0 : 1))
+    error($sformatf(
+          "carrier %0d header %0d cycles after the PUSH completed: CNT_FRAMING %0d, QUEUE %0d, %0d packets, expected %0d, %0d and %0d",
+          c,
+          delta,
+          framing,
+          queued,
+          packet_sizes[c].size(),
+          missed ? 1 : 0,
+          missed ? 1 : 0,
+          missed ? 0 : 1
+          ));
+
+  // The entry left queued serves the next header
+  if (missed) begin
+    send(c, d);
+    drain();
+    check_last_sizes(c, '{packet_bytes_of(d)});
+  end
+endtask
+
+task automatic test_push_header();
+  apb_no_wait = 1'b1;
+  for (int c = 0; c < CARRIERS; c++) begin
+    longint span, delta;
+    longint wants[$];
+    bit seen_before = 1'b0, seen_same = 1'b0, seen_after = 1'b0;
+
+    // A late header gives the length of the PUSH access
+    push_header_run(c, 60, delta);
+    span = 62 - delta;
+    $display("carrier %0d PUSH completes %0d cycles after the run's base", c, span);
+    wants = '{longint'(COLLIDE_START) - span, longint'(COLLIDE_START) + 1 - span, -1, 0, 1, 2};
+    if (span > COLLIDE_START + 4) wants.push_back((longint'(COLLIDE_START) + 1 - span) / 2);
+
+    // The cycle before the access starts, its setup cycle, a wait state and
+    // the cycles around its completion
+    foreach (wants[k]) begin
+      push_header_run(c, int'(span + wants[k] - 2), delta);
+      if (delta < 0) seen_before = 1'b1;
+      if (delta == 0) seen_same = 1'b1;
+      if (delta == 1) seen_after = 1'b1;
+    end
+    if (!(seen_before && seen_same && seen_after))
+      error($sformatf(
+            "carrier %0d headers never met the PUSH before, in and after its completion cycle (%0d%0d%0d)",
+            c,
+            seen_before,
+            seen_same,
+            seen_after
+            ));
+  end
+  apb_no_wait = 1'b0;
+endtask
+
+// ABORT AND HEADER IN THE SAME CYCLE
+// As push_header with an ABORT write in place of the PUSH. The header's
+// carrier has its descriptor queued. When the abort names that carrier, the
+// packet of a header accepted up to the abort's completion cycle is dropped
+// without a framing error, and a header one cycle later finds the queue empty
+// and counts one. An abort of the other carrier leaves the packet alone.
+// Either way the victim then takes a new job.
+task automatic abort_header_run(input int victim, input int c, input int release_at,
+                                output longint delta);
+  desc_s d = make_desc(5, 8, 1, 2, 4, 4);
+  desc_s e = make_desc(6, 8, 1, 2, 4, 4);
+  longint base, done_at, header_at;
+  int framing, value;
+  bit hit = victim == c;
+  reset_dut(4);
+  push_ok(c, d);
+  src_enable = 1'b0;
+  send(c, d);
+  base = cycle;
+  fork
+    release_header(c, base, release_at, header_at);
+    begin
+      wait_cycles(COLLIDE_START);
+      apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
+      done_at = cycle;
+    end
+  join
+  delta = header_at < 0 ? longint'(COLLIDE_LIMIT) : header_at - done_at;
+  if (header_at < 0) error($sformatf("carrier %0d header never accepted", c));
+
+  // The abort finishes and raises its cause
+  value = 1 << victim;
+  for (int k = 0; k < 1000 && value[victim]; k++)
+    apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (value[victim]) error("ABORT still in progress after 1000 accesses");
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+  if (!value[8*victim+6]) error("abort-finished cause not set");
+  drain();
+
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, framing);
+  $display("abort of carrier %0d, header of carrier %0d %0d cycles after it: CNT_FRAMING %0d, %0d packets",
+           victim, c, delta, framing, packet_sizes[c].size());
+  if (framing != (hit && delta > 0 ? 1 : 0) || packet_sizes[c].size() != (hit ? 0 : 1))
+    error($sformatf(
+          "abort of carrier %0d, header of carrier %0d %0d cycles after it: CNT_FRAMING %0d and %0d packets, expected %0d and %0d",
+          victim,
+          c,
+          delta,
+          framing,
+          packet_sizes[c].size(),
+          hit && delta > 0 ? 1 : 0,
+          hit ? 0 : 1
+          ));
+
+  // The victim carries on
+  push_ok(victim, e);
+  send(victim, e);
+  drain();
+  check_last_sizes(victim, '{packet_bytes_of(e)});
+endtask
+
+task automatic test_abort_header();
+  apb_no_wait = 1'b1;
+  for (int victim = 0; victim < CARRIERS; victim++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      longint span, delta;
+      bit seen_before = 1'b0, seen_same = 1'b0, seen_after = 1'b0;
+      abort_header_run(victim, c, 60, delta);
+      span = 62 - delta;
+      for (longint want = -2; want <= 2; want++) begin
+        abort_header_run(victim, c, int'(span + want - 2), delta);
+        if (delta < 0) seen_before = 1'b1;
+        if (delta == 0) seen_same = 1'b1;
+        if (delta == 1) seen_after = 1'b1;
+      end
+      if (!(seen_before && seen_same && seen_after))
+        error($sformatf(
+              "headers of carrier %0d never met the abort of carrier %0d before, in and after its cycle (%0d%0d%0d)",
+              c,
+              victim,
+              seen_before,
+              seen_same,
+              seen_after
+              ));
+    end
+  apb_no_wait = 1'b0;
+endtask
+
+// RESET WITH EVERY REGISTER AWAY FROM ITS RESET VALUE
+// Before the reset every register holds a value other than its reset value,
+// both carriers have descriptors queued and an output packet open, the sink
+// is held, carrier 0's abort waits for the sink and a PUSH is in progress. In
+// the first cycle after reset a header is presented and a PUSH starts. The
+// header must be accepted in that cycle, and the PUSH of the cleared staging
+// registers must be rejected for num_re. Every register is then read against
+// the model, with no access other than a PUSH holding PREADY low, and nothing
+// of the jobs before the reset may leave.
+task automatic test_reset_state();
+  int c1 = CARRIERS - 1;
+  int value, status;
+  bit both_open = 1'b0;
+  desc_s d;
+  longint start;
+
+  // Reject, framing, block framing and saturation events
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), -1);
+  for (int c = 0; c < CARRIERS; c++) begin
+    push(c, make_desc(14, 16, 1, 2, 4, 4), status);
+    void'(tb_stim_header(c, 13, 1));
+  end
+  void'(tb_stim_junk(0, 1, 1));
+  tb_stim_option("sat_frac", 0.3);
+  set_sink(30);
+  for (int s = 0; s < 2; s++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      d = make_desc(s, 96, MAX_LAYERS, 4, 4, 4);
+      push_ok(c, d);
+      send(c, d);
+    end
+  for (int c = 0; c < CARRIERS; c++) push_ok(c, make_desc(9, 16, 1, 2, 4, 4));
+
+  // Both output packets open, then the sink stops
+  phase = "output packets open";
+  start = cycle;
+  while (!both_open && cycle - start < 20000) begin
+    tick();
+    if (out_open[0] && out_open[c1]) begin
+      sink_hold = 1'b1;
+      wait_cycles(4);
+      both_open = out_open[0] && out_open[c1];
+      if (!both_open) sink_hold = 1'b0;
+    end
+  end
+  sink_hold = 1'b1;
+  if (!both_open) error("the output packets of both carriers were never open at once");
+
+  // Carrier 0's abort cannot finish while its abort beat is held
+  apb_write(tb_reg_addr("ABORT", 0), 1);
+  apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (!value[0]) error("ABORT reads 0 while the abort beat is held by the sink");
+  for (int c = 0; c < CARRIERS; c++) begin
+    push_ok(c, make_desc(10, 16, 1, 2, 4, 4));
+    push(c, make_desc(15, 16, 1, 2, 4, 4), status);
+  end
+  staging_write(0, make_desc(11, 24, 1, 2, 4, 4));
+  apb_read_mask(tb_reg_addr("QUEUE", c1), -1, value);
+  if (value == 0) error($sformatf("carrier %0d queue empty before the reset", c1));
+
+  // Reset one cycle into a PUSH, with a header waiting to follow it
+  fork
+    apb_write(tb_reg_addr("PUSH", 0), 1);
+  join_none
+  tick();
+  reset_request = 5;
+  tick();
+  if (rst_n) error("reset not asserted");
+  tb_src_clear();
+  src_have = 1'b0;
+  tb_stim_option("sat_frac", 0.0);
+  d = make_desc(3, 16, 1, 2, 4, 4);
+  send(0, d);
+  while (!rst_n || reset_request > 0) tick();
+
+  // First cycle after reset
+  apb_no_wait = 1'b1;
+  if (!s_tvalid) error("no header presented in the first cycle after reset");
+  fork
+    begin
+      tick();
+      if (hdr_seen[0] != 1) error("header presented in the first cycle after reset not accepted");
+    end
+  join_none
+  apb_write(tb_reg_addr("PUSH", 0), 1);
+  apb_read_mask(tb_reg_addr("PUSH_STATUS", 0), -1, status);
+  if (status != 3)
+    error($sformatf("PUSH of the cleared staging registers gave code %0d, expected 3", status));
+  apb_read_mask(tb_reg_addr("ABORT", 0), -1, value);
+  if (value != 0) error($sformatf("ABORT reads %08x after reset", value));
+  if (irq) error("o_irq high after reset");
+
+  // Every address against the model
+  wait_source_empty();
+  wait_cycles(32);
+  for (int k = 0; k < 128; k++) begin
+    bit slverr;
+    apb_access(1'b0, 4 * k, 0, 4'h0, -1, value, slverr);
+  end
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", 0), -1, value);
+  if (value != 1) error($sformatf("CNT_FRAMING %0d after the header with no descriptor", value));
+  apb_no_wait = 1'b0;
+
+  // Nothing of the jobs before the reset leaves
+  sink_hold = 1'b0;
+  set_sink(100);
+  wait_cycles(3000);
+  for (int c = 0; c < CARRIERS; c++)
+    if (out_beats[c] != 0)
+      error($sformatf("carrier %0d sent %0d beats after the reset", c, out_beats[c]));
+
+  // Traffic resumes
+  d = make_desc(4, 24, MAX_LAYERS, 4, 6, 4);
+  for (int c = 0; c < CARRIERS; c++) begin
+    push_ok(c, d);
+    send(c, d);
+  end
+  drain();
+  for (int c = 0; c < CARRIERS; c++) check_all_sizes(c, '{packet_bytes_of(d)});
+endtask
+
+// PER-CARRIER COUNTER CLEAR AND IRQ W1C IN THE CYCLE OF AN EVENT
+// As cnt_clear, for a framing error, a saturated RE and a search that hits its
+// cap. Each run starts from reset with the same stimulus, so the event comes
+// in the same cycle, found from o_irq with only its cause enabled.
+localparam int EVENT_FRAMING = 0;
+localparam int EVENT_SAT = 1;
+localparam int EVENT_CAP = 2;
+localparam int EVENT_WINDOW = 4000;
+
+function automatic string event_counter(int kind);
+  case (kind)
+    EVENT_FRAMING: return "CNT_FRAMING";
+    EVENT_SAT: return "CNT_SAT";
+    default: return "CNT_CAP";
+  endcase
+endfunction
+
+function automatic int event_cause(int kind);
+  case (kind)
+    EVENT_FRAMING: return 1;
+    EVENT_SAT: return 2;
+    default: return 4;
+  endcase
+endfunction
+
+task automatic carrier_event_run(input int c, input int kind, input int clear_offset,
+                                 input bit clear_irq, output longint irq_cycle, output int count,
+                                 output int status);
+  int counter = tb_reg_addr(event_counter(kind), c);
+  int cause = tb_reg_irq_bit(c, event_cause(kind));
+  desc_s d = make_desc(5, 1, MAX_LAYERS, 4, 4, 1);
+  longint start;
+  reset_dut(4);
+  tb_stim_seed(91);
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), cause);
+  case (kind)
+    EVENT_FRAMING: void'(tb_stim_header(c, d.symbol, 1));
+    EVENT_SAT: begin
+      push_ok(c, d);
+      tb_stim_option("sat_frac", 1.0);
+      send(c, d);
+    end
+    default: begin
+      d.cap = 1;
+      push_ok(c, d);
+      tb_stim_option("noise_only", 1.0);
+      send(c, d);
+    end
+  endcase
+  start = cycle;
+  irq_cycle = -1;
+  for (int k = 0; k < EVENT_WINDOW && (irq_cycle < 0 || k < clear_offset + 8); k++) begin
+    if (clear_offset >= 0 && cycle - start == longint'(clear_offset)) begin
+      fork
+        if (clear_irq) apb_write(tb_reg_addr("IRQ_STATUS", 0), cause);
+        else apb_write(counter, 0);
+      join_none
+    end
+    tick();
+    if (irq && irq_cycle < 0) irq_cycle = cycle - start;
+  end
+  drain();
+  apb_read_mask(counter, 0, count);
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, status);
+  status = status & cause;
+endtask
+
+task automatic test_cnt_clear_carrier();
+  re_count_check = 1'b0;
+  apb_no_wait = 1'b1;
+  for (int c = 0; c < CARRIERS; c++)
+    for (int kind = EVENT_FRAMING; kind <= EVENT_CAP; kind++) begin
+      string name = $sformatf("carrier %0d %s", c, event_counter(kind));
+      longint irq_cycle, probe;
+      int count, events, status, event_offset;
+      carrier_event_run(c, kind, -1, 1'b0, irq_cycle, events, status);
+      if (irq_cycle < 0 || events == 0 || events != model_counter(event_counter(kind), c)) begin
+        error($sformatf("%s: event not seen (count %0d, model %0d, o_irq cycle %0d)", name, events,
+                        model_counter(event_counter(kind), c), irq_cycle));
+        continue;
+      end
+      event_offset = int'(irq_cycle) - 1;
+      $display("%s: %0d events counted %0d cycles after the stimulus was queued", name, events,
+               event_offset);
+
+      // A clear in the event cycle keeps the event, one cycle later it clears it
+      carrier_event_run(c, kind, event_offset - 2, 1'b0, probe, count, status);
+      if (probe != irq_cycle)
+        error($sformatf("%s: o_irq timing moved from %0d to %0d between runs", name, irq_cycle, probe));
+      if (count != events)
+        error($sformatf("%s: %0d after a clear in the event cycle, expected %0d", name, count, events));
+      carrier_event_run(c, kind, event_offset - 1, 1'b0, probe, count, status);
+      if (count != 0) error($sformatf("%s: %0d after a clear one cycle after the event", name, count));
+      carrier_event_run(c, kind, event_offset - 2, 1'b1, probe, count, status);
+      if (status == 0) error($sformatf("%s: IRQ_STATUS cause lost to a W1C in the event cycle", name));
+      carrier_event_run(c, kind, event_offset - 1, 1'b1, probe, count, status);
+      if (status != 0)
+        error($sformatf("%s: IRQ_STATUS cause not cleared one cycle after the event", name));
+    end
+endtask
+
+// IGNORED FIELDS
+// Every field that the interface note declares ignored carries random bits:
+// the header's other bits and group index, its noise variance at irc=1, the
+// channel words beyond rx and layers, the covariance entries beyond rx, the
+// samples beyond rx and the upper half of a group's last RE beat when the
+// group is odd. Half of the ignored samples are full scale, and no other
+// sample saturates, so every saturated-RE count must stay zero.
+task automatic test_ignored_fields();
+  int value;
+  tb_stim_option("junk", 1.0);
+  tb_stim_option("snr_db", 25.0);
+  tb_stim_option("inr_db", 20.0);
+  set_sink(80);
+  for (int s = 0; s < 8; s++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      int layers = 1 + (s + c) % MAX_LAYERS;
+      int rx = layers < 2 ? 2 : layers;
+      desc_s d;
+      if (rx < 4 && s % 4 != 3) rx++;
+      d = make_desc(s, s % 2 == 0 ? 15 : 20, layers, rx, 4 + 2 * (s % 2), s % 2 == 0 ? 3 : 5);
+      d.irc = (s / 2) % 2;
+      push_ok(c, d);
+      send(c, d);
+    end
+  drain();
+  for (int c = 0; c < CARRIERS; c++) begin
+    apb_read_mask(tb_reg_addr("CNT_SAT", c), -1, value);
+    if (value != 0) error($sformatf("carrier %0d CNT_SAT %0d with full scale in ignored samples only", c, value));
+  end
+endtask
+
 function automatic int plusarg_int(string name, int fallback);
   int value = fallback;
   void'($value$plusargs({name, "=%d"}, value));
@@ -1628,6 +2084,11 @@ task automatic run_test(input string name);
     "b2b_headers_stall": test_b2b_headers(1'b1);
     "result_select": test_result_select(plusarg_int("ROUNDS", 2));
     "result_select_abort": test_result_select_abort();
+    "push_header": test_push_header();
+    "abort_header": test_abort_header();
+    "reset_state": test_reset_state();
+    "cnt_clear_carrier": test_cnt_clear_carrier();
+    "ignored_fields": test_ignored_fields();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -220,6 +220,50 @@ logs, for example ``abort.large``.
        result and three or more records of carrier 0 wait at tbr_llr. At least one stale record must
        reach tbr_llr. Carrier 0 then runs a new job, and carrier 1 must give
        its eight packets with every RE once
+   * - ``push_header``
+     - both
+     - Runs from reset, each with a PUSH of one carrier and a header of the
+       same symbol accepted at a set distance from the cycle in which the
+       PUSH completes: before the access, in its setup cycle, in a wait
+       state, in the completion cycle and in the two cycles after it. A header
+       accepted up to the completion cycle must miss the new descriptor
+       (one framing error, ``QUEUE`` reads 1, no output, and the next header
+       takes the entry), and a later one must take it. Fails unless headers
+       met the completion cycle and the cycles before and after it. Every
+       access other than a ``PUSH`` must complete without a wait state
+   * - ``abort_header``
+     - both
+     - As ``push_header`` with an ``ABORT`` write in place of the ``PUSH``
+       and the descriptor queued ahead, for every pair of aborted carrier and
+       header carrier. A header of the aborted carrier accepted up to the
+       abort's completion cycle must give no output and no framing error,
+       and one accepted later must count one framing error. A header of the
+       other carrier must give its packet. The aborted carrier then takes a
+       new job
+   * - ``reset_state``
+     - both
+     - Reset with every register away from its reset value, descriptors
+       queued on both carriers, both output packets open, the sink held,
+       carrier 0's abort waiting for its abort beat and a ``PUSH`` in
+       progress. In the first cycle after reset a header must be accepted and
+       a ``PUSH`` starts, which must be rejected with code 3 because the
+       staging registers are cleared. ``ABORT`` must read 0 and ``o_irq`` be
+       low. Every address is then read against the model with no access
+       other than a ``PUSH`` holding ``PREADY`` low, no beat of a job from
+       before the reset may leave, and traffic resumes
+   * - ``cnt_clear_carrier``
+     - both
+     - As ``cnt_clear`` for ``CNT_FRAMING``, ``CNT_SAT`` and ``CNT_CAP`` of
+       every carrier and their ``IRQ_STATUS`` causes, on a header with no
+       descriptor, a saturated RE and a noise RE at cap 1
+   * - ``ignored_fields``
+     - both
+     - Random bits in every field that the interface note declares
+       ignored: the header's other bits, its group index and, at irc=1, its
+       noise variance, the channel words beyond rx and layers, the covariance
+       entries beyond rx, the samples beyond rx and the upper half of the
+       last RE beat of an odd group. Half of the ignored samples are full
+       scale and no other sample saturates, so ``CNT_SAT`` must stay zero
 
 Features
 --------
@@ -236,7 +280,7 @@ labels in ``dv/coverage/tbr_cover.sv``.
      - Tests
      - Cover points
    * - Descriptor push over APB4, shadow configuration per job
-     - ``regs``, ``random``, ``queue_full``, ``test-model``
+     - ``regs``, ``random``, ``queue_full``, ``push_header``, ``test-model``
      - ``c_queue_full``, ``c_pop_from_full``
    * - Reject with a code, descriptor kept off the datapath
      - ``reject_codes``, ``reject_middle``, ``regs``
@@ -248,15 +292,16 @@ labels in ``dv/coverage/tbr_cover.sv``.
      - ``queue_full``
      - ``c_reject_queue_full``, ``c_queue_full``
    * - Abort of one carrier without touching the other
-     - ``abort``, ``abort_in_flight``, ``abort_overlap``, ``drop_states``
+     - ``abort``, ``abort_in_flight``, ``abort_overlap``, ``drop_states``,
+       ``abort_header``
      - ``c_abort``, ``c_abort_active``, ``c_abort_drop``,
        ``c_abort_both_in_flight``, ``c_abort_beat``, ``c_flush``,
        ``c_push_during_abort``, ``c_abort_again``
    * - Sticky counters and interrupt
-     - ``regs``, ``cnt_clear``, ``robust``, ``abort``
+     - ``regs``, ``cnt_clear``, ``cnt_clear_carrier``, ``robust``, ``abort``
      - ``c_irq``, ``c_framing``, ``c_block_framing``
    * - Input parsing of channel, covariance and RE beats
-     - ``smoke``, ``random``, ``robust``
+     - ``smoke``, ``random``, ``robust``, ``ignored_fields``
      - ``c_layers_1``, ``c_layers_2``, ``c_layers_3``, ``c_layers_4``
    * - QPSK to 1024-QAM, Gray mapping of TS 38.211
      - ``random``, ``corner``, ``test-py3gpp``, ``test-srch``, ``test-llr``
@@ -374,9 +419,24 @@ Corner cases
      - ``stall``, ``hol_drain``
      - ``c_out_backpressure``, ``c_out_stall_long``
    * - Reset in mid-traffic, and an access in the first cycle after it
-     - ``reset_mid``, ``drop_states``
+     - ``reset_mid``, ``drop_states``, ``reset_state``
      - ``c_reset_mid_traffic``, ``c_apb_after_reset``,
        ``c_beat_after_reset``
+   * - A push and a header of the same carrier in the same cycle
+     - ``push_header``
+     - none, the test finds the cycle at the ports and fails if it was
+       not reached
+   * - An abort and a header in the same cycle, of the same carrier or of
+       the other one
+     - ``abort_header``
+     - none, as ``push_header``
+   * - A counter clear or an ``IRQ_STATUS`` write in the cycle of an event
+     - ``cnt_clear`` (block framing), ``cnt_clear_carrier`` (framing,
+       saturation and cap of each carrier)
+     - none, the tests find the event cycle from ``o_irq``
+   * - Ignored input fields that are not zero
+     - ``ignored_fields``
+     - none
 
 Invariants
 ----------

@@ -471,11 +471,14 @@ tbr_rot
   logic. A read reaches it two cycles after it is issued, so three entries
   keep one read a cycle going. It has four, because the count check of
   ``tbr_fifo`` is a constant comparison at a depth of three and fails lint.
-* The multiplier array has 8 complex multipliers. In the large build an RE
-  uses it for two cycles (layers 0 and 1, then 2 and 3). The products are
-  summed in an adder tree, rounded and saturated, and the record goes into a
-  9-entry output FIFO. An RE is issued only when the FIFO will have room for
-  it, counting the REs still in the array, so the array itself never stalls.
+* The multiplier array has 8 complex multipliers in two rows. In the large
+  build an RE uses it for two cycles (layers 0 and 1, then 2 and 3). Each
+  row is a ``tbr_rot_row``, which registers its row of G and its own copy of
+  the received vector, forms the four complex products, sums them in an
+  adder tree and adds the rounding half. tbr_rot shifts and saturates the
+  sums, and the record goes into a 9-entry output FIFO. An RE is issued only
+  when the FIFO will have room for it, counting the REs still in the array,
+  so the array itself never stalls.
 * An RE holds its credit for 8 cycles after the cycle of its last issue: 7 in
   the array and one in the output FIFO when tbr_disp takes it at once. The
   9 credits therefore let an RE issue every cycle while the output keeps up.

@@ -2,6 +2,7 @@
 module tbr_rot
   import tbr_pkg::*;
   import tbr_qr_pkg::*;
+  import tbr_rot_pkg::*;
 (
     input  logic     i_clk,
     input  logic     i_rst_n,
@@ -25,8 +26,7 @@ module tbr_rot
   localparam int HEAD_DEPTH = 4;
   localparam int PIPE = 7;  // operand, product, three sums, round, shift
   localparam int LAT_DEPTH = PIPE + 2;  // the 9-cycle credit round trip
-  localparam int ACC_W = 36;
-  localparam int PROD_W = 32;
+  localparam int ACC_W = ROT_ACC_W;
 
   typedef struct packed {
     logic                 erased;
@@ -36,56 +36,49 @@ module tbr_rot
     lat_rec_t             rec;     // everything but y-hat
   } ctl_t;
 
-  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
   // GROUP STORE
-  qr_rec_t                                                      cur_r;
-  logic                                                         cur_valid_r;
-  qr_rec_t                                                      next_r;
-  logic                                                         next_valid_r;
-  logic                                                         take;
-  qr_rec_t                                                      group;
+  qr_rec_t                                          cur_r;
+  logic                                             cur_valid_r;
+  qr_rec_t                                          next_r;
+  logic                                             next_valid_r;
+  logic                                             take;
+  qr_rec_t                                          group;
 
   // RE WAIT BUFFER
-  logic                                                         wr_en;
-  logic      [              WAIT_W-1:0]                         wr_ptr_r;
-  logic      [              WAIT_W-1:0]                         rd_ptr_r;
-  logic      [                WAIT_W:0]                         wait_count_r;
-  logic                                                         rd_en;
-  logic                                                         rd_pending_r;
-  re_rec_t                                                      rd_data;
-  logic                                                         head_room;
-  logic                                                         head_valid;
-  logic                                                         head_ready;
-  re_rec_t                                                      head;
-  logic      [$clog2(HEAD_DEPTH+1)-1:0]                         head_count;
+  logic                                             wr_en;
+  logic      [              WAIT_W-1:0]             wr_ptr_r;
+  logic      [              WAIT_W-1:0]             rd_ptr_r;
+  logic      [                WAIT_W:0]             wait_count_r;
+  logic                                             rd_en;
+  logic                                             rd_pending_r;
+  re_rec_t                                          rd_data;
+  logic                                             head_room;
+  logic                                             head_valid;
+  logic                                             head_ready;
+  re_rec_t                                          head;
+  logic      [$clog2(HEAD_DEPTH+1)-1:0]             head_count;
 
   // ISSUE
-  logic      [              PASS_W-1:0]                         pass_r;
-  logic                                                         issue;
-  logic                                                         issue_last;
-  logic                                                         need_group;
-  logic      [ $clog2(LAT_DEPTH+1)-1:0]                         inflight_r;
-  logic      [ $clog2(LAT_DEPTH+1)-1:0]                         lat_count;
-  ctl_t                                                         issue_ctl;
-  cplx16_t   [       ROWS_PER_PASS-1:0][MAX_RX-1:0]             issue_g;
+  logic      [              PASS_W-1:0]             pass_r;
+  logic                                             issue;
+  logic                                             issue_last;
+  logic                                             need_group;
+  logic      [ $clog2(LAT_DEPTH+1)-1:0]             inflight_r;
+  logic      [ $clog2(LAT_DEPTH+1)-1:0]             lat_count;
+  ctl_t                                             issue_ctl;
+  cplx16_t   [       ROWS_PER_PASS-1:0][MAX_RX-1:0] issue_g;
 
   // MAC PIPELINE
-  logic      [                PIPE-1:0]                         pipe_valid_r;
-  ctl_t      [                PIPE-1:0]                         pipe_ctl_r;
-  cplx16_t   [       ROWS_PER_PASS-1:0][MAX_RX-1:0]             op_g_r;
-  cplx16_t   [              MAX_RX-1:0]                         op_y_r;
-  prod_t     [       ROWS_PER_PASS-1:0][MAX_RX-1:0][       3:0] prod_r;  // rr, ii, ri, ir
-  acc_t      [       ROWS_PER_PASS-1:0][       1:0][MAX_RX-1:0] sum4_r;  // re, im terms
-  acc_t      [       ROWS_PER_PASS-1:0][       1:0][       1:0] sum2_r;
-  acc_t      [       ROWS_PER_PASS-1:0][       1:0]             acc_r;
-  acc_t      [       ROWS_PER_PASS-1:0][       1:0]             half_r;
-  cplx_lat_t [          MAX_LAYERS-1:0]                         y_hat_r;
-  cplx_lat_t [          MAX_LAYERS-1:0]                         y_hat_nxt;
-  logic                                                         push;
-  logic                                                         lat_room;
-  lat_rec_t                                                     push_rec;
+  logic      [                PIPE-1:0]             pipe_valid_r;
+  ctl_t      [                PIPE-1:0]             pipe_ctl_r;
+  acc_t      [       ROWS_PER_PASS-1:0][       1:0] half;
+  cplx_lat_t [          MAX_LAYERS-1:0]             y_hat_r;
+  cplx_lat_t [          MAX_LAYERS-1:0]             y_hat_nxt;
+  logic                                             push;
+  logic                                             lat_room;
+  lat_rec_t                                         push_rec;
 
   // GROUP STORE
   assign o_qr_ready = i_rst_n && !next_valid_r;
@@ -238,25 +231,16 @@ module tbr_rot
 
   always_ff @(posedge i_clk) begin
     pipe_ctl_r <= {pipe_ctl_r[PIPE-2:0], issue_ctl};
-    op_g_r     <= issue_g;
-    op_y_r     <= head.y;
-    for (int row = 0; row < ROWS_PER_PASS; row++) begin
-      for (int rx = 0; rx < MAX_RX; rx++) begin
-        prod_r[row][rx][0] <= PROD_W'(op_g_r[row][rx].re) * PROD_W'(op_y_r[rx].re);
-        prod_r[row][rx][1] <= PROD_W'(op_g_r[row][rx].im) * PROD_W'(op_y_r[rx].im);
-        prod_r[row][rx][2] <= PROD_W'(op_g_r[row][rx].re) * PROD_W'(op_y_r[rx].im);
-        prod_r[row][rx][3] <= PROD_W'(op_g_r[row][rx].im) * PROD_W'(op_y_r[rx].re);
-        sum4_r[row][0][rx] <= ACC_W'(prod_r[row][rx][0]) - ACC_W'(prod_r[row][rx][1]);
-        sum4_r[row][1][rx] <= ACC_W'(prod_r[row][rx][2]) + ACC_W'(prod_r[row][rx][3]);
-      end
-      for (int part = 0; part < 2; part++) begin
-        for (int term = 0; term < 2; term++) begin
-          sum2_r[row][part][term] <= sum4_r[row][part][2*term] + sum4_r[row][part][2*term+1];
-        end
-        acc_r[row][part]  <= sum2_r[row][part][0] + sum2_r[row][part][1];
-        half_r[row][part] <= acc_r[row][part] + (ACC_W'(1) <<< (5'd22 - 5'(pipe_ctl_r[4].shift)));
-      end
-    end
+  end
+
+  for (genvar row = 0; row < ROWS_PER_PASS; row++) begin : g_row
+    tbr_rot_row u_row (
+        .i_clk  (i_clk),
+        .i_g    (issue_g[row]),
+        .i_y    (head.y),
+        .i_shift(pipe_ctl_r[4].shift),
+        .o_half (half[row])
+    );
   end
 
   // ROUNDING AND ASSEMBLY
@@ -274,10 +258,8 @@ module tbr_rot
     for (int pass = 0; pass < PASSES; pass++) begin
       if (pipe_ctl_r[PIPE-2].pass == PASS_W'(pass)) begin
         for (int row = 0; row < ROWS_PER_PASS; row++) begin
-          y_hat_nxt[pass*ROWS_PER_PASS+row].re =
-              shift_sat(half_r[row][0], pipe_ctl_r[PIPE-2].shift);
-          y_hat_nxt[pass*ROWS_PER_PASS+row].im =
-              shift_sat(half_r[row][1], pipe_ctl_r[PIPE-2].shift);
+          y_hat_nxt[pass*ROWS_PER_PASS+row].re = shift_sat(half[row][0], pipe_ctl_r[PIPE-2].shift);
+          y_hat_nxt[pass*ROWS_PER_PASS+row].im = shift_sat(half[row][1], pipe_ctl_r[PIPE-2].shift);
         end
       end
     end

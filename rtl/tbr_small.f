@@ -3,6 +3,7 @@ rtl/tbr_pkg.sv
 rtl/tbr_srch_pkg.sv
 rtl/tbr_irc_pkg.sv
 rtl/tbr_qr_pkg.sv
+rtl/tbr_rot_pkg.sv
 rtl/tbr_fifo.sv
 rtl/tbr_ram_1r1w.sv
 rtl/tbr_cmd.sv
@@ -22,6 +23,7 @@ rtl/tbr_qr_rsqrt.sv
 rtl/tbr_qr_scale.sv
 rtl/tbr_qr_step.sv
 rtl/tbr_rot.sv
+rtl/tbr_rot_row.sv
 rtl/tbr_disp.sv
 rtl/tbr_disp_pool.sv
 rtl/tbr_disp_queue.sv

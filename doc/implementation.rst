@@ -521,7 +521,7 @@ tbr_cmd    4,946        Whole
 tbr_egr    7,274        Whole
 tbr_disp   13,701       Whole
 tbr_ing    28,293       Whole
-tbr_llr    60,006       Not laid out, one module with no parts
+tbr_llr    60,006       By parts: ``tbr_llr_leaf`` and ``tbr_llr_bit``
 tbr_rot    76,763       By parts: ``tbr_rot_row``
 tbr_srch   94,471       By parts: ``tbr_srch_expand`` and ``tbr_list``
 tbr_irc    not run      By parts: ``tbr_irc_factor`` and ``tbr_irc_apply``
@@ -529,12 +529,13 @@ tbr_qr     not run      Left out while its pipeline is reworked
 =========  ===========  ==========================================================
 
 The synthesized cell counts are printed by ``make pnr UNIT=<unit>`` before
-placement. That of tbr_rot was taken before its datapath moved into a module
-of its own. Each row of tbr_rot now keeps its own copy of one pipeline
-register (128 more flops in the small build), so that no multiplier of a
-part is fed from a port. A part is laid out once, although tbr_rot holds
-2 rows in the small build. The part and the shell that the unit keeps in
-its own module synthesize to these sizes in the small build:
+placement. Those of tbr_llr and tbr_rot were taken before their datapaths
+moved into modules of their own. Each leaf of tbr_llr and each row of
+tbr_rot now keeps its own copy of one pipeline register (112 and 128 more
+flops in the small build), so that no multiplier of a part is fed from a
+port. A part is laid out once, although tbr_rot holds 2 rows and tbr_llr
+8 leaves and 16 bits in the small build. The parts and the shell that each
+unit keeps in its own module synthesize to these sizes in the small build:
 
 ================  ======  ==========================================================
 Module            Cells   Contents
@@ -543,19 +544,21 @@ tbr_rot_row       30,811  One row of G times y, with 16 products, the adder tree
                           the rounding half
 tbr_rot shell     26,098  Group store, RE wait buffer on 8 macros, head FIFO, issue,
                           shift and saturation, output FIFO
+tbr_llr_leaf      4,195   Rescoring, labels and difference of one leaf
+tbr_llr_bit       1,131   Minimum over the leaves whose label differs, one bit
+tbr_llr shell     15,790  Arbitration, refund, sideband, pairwise order, best leaf,
+                          LLR scaling, packing, output FIFO
 ================  ======  ==========================================================
 
-The part was measured with ``make pnr UNIT=tbr_rot_row PNR_MAX_CELLS=0``,
-which stops after synthesis. The shell was synthesized by the same target
-with the row as a black box, set on the command line
-(``PART_ARGS_tbr_rot="SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES=tbr_rot_row"``).
-Its count includes the black-box instances and is read from the flow's
-``synth_stat.txt``, because the flow then stops in its ``synth_odb`` step
-(ORD-2013), as a black box has no LEF view. The shell is therefore not laid
-out, like the glue logic of the other units that are laid out by parts.
-tbr_llr holds its datapath in a single module, and the small build is the
-smallest size the RTL offers, so it cannot be laid out here at reduced size
-or by parts. ``tbr_irc_apply`` is laid out
+The parts were measured with ``make pnr UNIT=<module> PNR_MAX_CELLS=0``,
+which stops after synthesis. The shells were synthesized by the same target
+with the parts as black boxes, set on the command line
+(``PART_ARGS_tbr_rot="SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES=tbr_rot_row"``,
+and likewise for tbr_llr with both of its parts). Their counts include the
+black-box instances and are read from the flow's ``synth_stat.txt``, because
+the flow then stops in its ``synth_odb`` step (ORD-2013), as a black box has
+no LEF view. The shells are therefore not laid out, like the glue logic of
+the other units that are laid out by parts. ``tbr_irc_apply`` is laid out
 with its default side field of one bit, which leaves its arithmetic as it is
 in the unit. The parts of tbr_qr are to be chosen once its rework lands,
 because the rework changes its pipeline.

@@ -236,6 +236,15 @@ Stage  Work
 12     Permutation and byte packing
 =====  ====================================================================
 
+The work of one leaf in stages 0 to 8 (its input register, squares, norm,
+MMSE term, rescored metric, labels, difference and disagreement mask) sits
+in a ``tbr_llr_leaf``, one per leaf. The two minimum stages of one bit (9
+and 10) sit in a ``tbr_llr_bit``, one per bit of every layer. tbr_llr keeps
+the arbitration, the sideband, the leaf count and K[qam], the pairwise
+comparisons and the best leaf, which span every leaf, and stages 11 and 12
+with the output FIFO. Each leaf keeps its own copy of K[qam] in stage 2, so
+that its multiplier is fed from a register of its own module.
+
 A record reaches the output FIFO 13 cycles after it is taken, and the unit
 accepts one record every cycle while tbr_egr is ready and records are
 offered as described under Input and refund. Records leave in the order they

@@ -3,6 +3,7 @@ rtl/tbr_srch_pkg.sv
 rtl/tbr_irc_pkg.sv
 rtl/tbr_qr_pkg.sv
 rtl/tbr_rot_pkg.sv
+rtl/tbr_llr_pkg.sv
 rtl/tbr_fifo.sv
 rtl/tbr_ram_1r1w.sv
 rtl/tbr_cmd.sv
@@ -31,6 +32,8 @@ rtl/tbr_srch_expand.sv
 rtl/tbr_list.sv
 rtl/tbr_list_level.sv
 rtl/tbr_llr.sv
+rtl/tbr_llr_bit.sv
+rtl/tbr_llr_leaf.sv
 rtl/tbr_egr.sv
 rtl/tbr_egr_lane.sv
 rtl/tbr_top.sv

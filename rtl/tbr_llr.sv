@@ -1,6 +1,7 @@
 // Exact rescoring of a finished leaf list and max-log LLRs, one RE a cycle.
 module tbr_llr
   import tbr_pkg::*;
+  import tbr_llr_pkg::*;
 (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
@@ -21,27 +22,13 @@ module tbr_llr
   // CONSTANTS
   localparam int REQUESTERS = NUM_ENGINES + 1;  // engines, then the bypass
   localparam int REQ_W = $clog2(REQUESTERS);
-  localparam int SQ_W = 2 * PAM_W - 1;
-  localparam int NORM_W = 14;
-  localparam int K_W = 16;
-  localparam int PROD_W = 30;
-  localparam int CORR_W = 21;
-  localparam int RESCORE_W = 30;
-  localparam int DIFF_W = 18;
   localparam int ROUND_W = DIFF_W + 1;
   localparam int MAG_W = 7;
   localparam int ATT_SHIFT = 2;
-  localparam int QUARTERS = 4;
-  localparam int QUARTER = LEAF_MAX / QUARTERS;
   localparam int LAST = 12;  // stage that feeds the output FIFO
   localparam int SIZE_W = LAYER_W + QAM_W;
-  localparam logic [DIFF_W-1:0] DIFF_MAX = '1;
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
 
-  typedef logic [MAX_LEVELS-1:0][PAM_W-1:0] path_t;
-  typedef logic [MAX_LEVELS-1:0][SQ_W-1:0] squares_t;
-  typedef logic [MAX_LAYERS-1:0][MAX_QAM_BITS-1:0] labels_t;
-  typedef logic signed [RESCORE_W-1:0] rescore_t;
   typedef logic [MAX_LAYERS-1:0][MAX_QAM_BITS-1:0][DIFF_W-1:0] bit_diff_t;
   typedef logic [MAX_LAYERS-1:0][MAX_QAM_BITS-1:0][LLR_W-1:0] sorted_llr_t;
 
@@ -51,29 +38,6 @@ module tbr_llr
     logic    cap_hit;
     logic    empty;    // erased, or no leaf: every byte is zero
   } head_t;
-
-  // PAM LABELS
-  // TS 38.211 Gray labels of one odd-integer PAM value. Label 0 is the sign,
-  // the others come from folding the magnitude about 2^(P-j).
-  function automatic logic [PAM_BITS-1:0] pam_labels(input logic [PAM_W-1:0] value,
-                                                     input logic [QAM_W-1:0] qam);
-    logic [PAM_W:0] magnitude;
-    logic [PAM_W:0] threshold;
-    logic [QAM_W-1:0] pam;
-    logic [PAM_BITS-1:0] labels;
-    pam = qam >> 1;
-    labels = '0;
-    labels[0] = value[PAM_W-1];
-    magnitude = value[PAM_W-1] ? (PAM_W + 1)'(-$signed(value)) : {1'b0, value};
-    for (int j = 1; j < PAM_BITS; j++) begin
-      if (QAM_W'(j) < pam) begin
-        threshold = (PAM_W + 1)'(1) << (pam - QAM_W'(j));
-        labels[j] = magnitude > threshold;
-        magnitude = (magnitude > threshold) ? magnitude - threshold : threshold - magnitude;
-      end
-    end
-    return labels;
-  endfunction
 
   // 2^16 c_M^2, rounded
   function automatic logic [K_W-1:0] norm_factor(input logic [QAM_W-1:0] qam);
@@ -87,33 +51,31 @@ module tbr_llr
   endfunction
 
   // PIPELINE CONTROL
-  logic                                                     advance;
-  logic                                                     fifo_ready;
-  logic        [        LAST:0]                             valid_r;
-  head_t       [      LAST-1:0]                             head_r;
+  logic                                                         advance;
+  logic                                                         fifo_ready;
+  logic        [        LAST:0]                                 valid_r;
+  head_t       [      LAST-1:0]                                 head_r;
 
   // STAGE DATA
-  path_t       [           5:0][LEAF_MAX-1:0]               path_r;
-  logic        [           4:0][LEAF_MAX-1:0][METRIC_W-1:0] exact_r;
-  logic        [           5:0][LEAF_MAX-1:0][   TIE_W-1:0] tie_r;
-  logic        [LEAF_CNT_W-1:0]                             count_r;
-  logic        [           7:1][LEAF_MAX-1:0]               leaf_valid_r;
-  squares_t    [  LEAF_MAX-1:0]                             squares_r;
-  logic        [           2:1][     K_W-1:0]               factor_r;
-  logic        [  LEAF_MAX-1:0][  NORM_W-1:0]               norm_r;
-  logic        [  LEAF_MAX-1:0][  PROD_W-1:0]               prod_r;
-  logic        [  LEAF_MAX-1:0][  CORR_W-1:0]               corr_r;
-  rescore_t    [           7:5][LEAF_MAX-1:0]               rescore_r;
-  logic        [  LEAF_MAX-1:0][LEAF_MAX-1:0]               before_r;
-  labels_t     [           7:6][LEAF_MAX-1:0]               labels_r;
-  rescore_t                                                 best_rescore_r;
-  labels_t     [          10:7]                             best_labels_r;
-  logic        [  LEAF_MAX-1:0][  DIFF_W-1:0]               diff_r;
-  labels_t     [  LEAF_MAX-1:0]                             differs_r;
-  bit_diff_t   [  QUARTERS-1:0]                             quarter_min_r;
-  bit_diff_t                                                bit_min_r;
-  sorted_llr_t                                              sorted_llr_r;
-  llr_rec_t                                                 packed_r;
+  logic        [LEAF_CNT_W-1:0]                                 count_r;
+  logic        [       K_W-1:0]                                 factor_r;
+  logic        [  LEAF_MAX-1:0][    LEAF_MAX-1:0]               before_r;
+  rescore_t                                                     best_rescore_r;
+  labels_t     [          10:7]                                 best_labels_r;
+  sorted_llr_t                                                  sorted_llr_r;
+  llr_rec_t                                                     packed_r;
+
+  // LEAF AND BIT OUTPUTS
+  logic        [  LEAF_MAX-1:0]                                 order_valid;  // stage 5
+  rescore_t    [  LEAF_MAX-1:0]                                 order_rescore;
+  logic        [  LEAF_MAX-1:0][       TIE_W-1:0]               order_tie;
+  logic        [  LEAF_MAX-1:0]                                 select_valid;  // stage 6
+  rescore_t    [  LEAF_MAX-1:0]                                 select_rescore;
+  labels_t     [  LEAF_MAX-1:0]                                 select_labels;
+  logic        [  LEAF_MAX-1:0][      DIFF_W-1:0]               leaf_diff;  // stage 8
+  labels_t     [  LEAF_MAX-1:0]                                 leaf_differs;
+  logic        [MAX_LAYERS-1:0][MAX_QAM_BITS-1:0][LEAF_MAX-1:0] bit_differs;
+  bit_diff_t                                                    bit_min;  // stage 10
 
   assign advance = !valid_r[LAST] || fifo_ready;
 
@@ -254,105 +216,46 @@ module tbr_llr
   always_ff @(posedge i_clk) begin
     if (advance) begin
       count_r <= pick.count;
-      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
-        path_r[0][leaf]  <= pick.leaves[leaf].path;
-        exact_r[0][leaf] <= pick.leaves[leaf].exact;
-        tie_r[0][leaf]   <= pick.leaves[leaf].tie;
-      end
     end
   end
 
-  // LEAF DELAY LINES
+  // STAGE 1: NORM FACTOR
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      for (int stage = 1; stage <= 5; stage++) begin
-        path_r[stage] <= path_r[stage-1];
-      end
-      for (int stage = 1; stage <= 4; stage++) begin
-        exact_r[stage] <= exact_r[stage-1];
-      end
-      for (int stage = 1; stage <= 5; stage++) begin
-        tie_r[stage] <= tie_r[stage-1];
-      end
-      for (int stage = 2; stage <= 7; stage++) begin
-        leaf_valid_r[stage] <= leaf_valid_r[stage-1];
-      end
-      rescore_r[6] <= rescore_r[5];
-      rescore_r[7] <= rescore_r[6];
-      labels_r[7]  <= labels_r[6];
-      factor_r[2]  <= factor_r[1];
-      for (int stage = 8; stage <= 10; stage++) begin
-        best_labels_r[stage] <= best_labels_r[stage-1];
-      end
+      factor_r <= norm_factor(head_r[0].tag.qam);
     end
   end
 
-  // STAGE 1: SQUARES
+  // LEAVES
   logic [LAYER_W:0] levels;
 
   assign levels = {head_r[0].tag.layers, 1'b0};
 
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      factor_r[1] <= norm_factor(head_r[0].tag.qam);
-      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
-        leaf_valid_r[1][leaf] <= (LEAF_CNT_W'(leaf) < count_r);
-        for (int level = 0; level < MAX_LEVELS; level++) begin
-          logic signed [SQ_W-1:0] value;
-          value = SQ_W'($signed(path_r[0][leaf][level]));
-          if ((LAYER_W + 1)'(level) < levels) begin
-            squares_r[leaf][level] <= value * value;
-          end else begin
-            squares_r[leaf][level] <= '0;
-          end
-        end
-      end
-    end
+  for (genvar leaf = 0; leaf < LEAF_MAX; leaf++) begin : g_leaf
+    tbr_llr_leaf u_leaf (
+        .i_clk           (i_clk),
+        .i_advance       (advance),
+        .i_path          (pick.leaves[leaf].path),
+        .i_exact         (pick.leaves[leaf].exact),
+        .i_tie           (pick.leaves[leaf].tie),
+        .i_present       (LEAF_CNT_W'(leaf) < count_r),
+        .i_levels        (levels),
+        .i_factor        (factor_r),
+        .i_qam           (head_r[5].tag.qam),
+        .i_best_rescore  (best_rescore_r),
+        .i_best_labels   (best_labels_r[7]),
+        .o_order_valid   (order_valid[leaf]),
+        .o_order_rescore (order_rescore[leaf]),
+        .o_order_tie     (order_tie[leaf]),
+        .o_select_valid  (select_valid[leaf]),
+        .o_select_rescore(select_rescore[leaf]),
+        .o_select_labels (select_labels[leaf]),
+        .o_diff          (leaf_diff[leaf]),
+        .o_differs       (leaf_differs[leaf])
+    );
   end
 
-  // STAGE 2: NORM
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
-        logic [NORM_W-1:0] sum;
-        sum = '0;
-        for (int level = 0; level < MAX_LEVELS; level++) begin
-          sum = sum + NORM_W'(squares_r[leaf][level]);
-        end
-        norm_r[leaf] <= sum;
-      end
-    end
-  end
-
-  // STAGE 3: MMSE TERM PRODUCT
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
-        prod_r[leaf] <= PROD_W'(norm_r[leaf] * factor_r[2]);
-      end
-    end
-  end
-
-  // STAGE 4: MMSE TERM ROUNDING
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
-        corr_r[leaf] <= CORR_W'((prod_r[leaf] + PROD_W'(128)) >> 8);
-      end
-    end
-  end
-
-  // STAGE 5: RESCORED METRIC
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
-        rescore_r[5][leaf] <= $signed({2'b00, exact_r[4][leaf], 4'b0000}) -
-            $signed(RESCORE_W'(corr_r[leaf]));
-      end
-    end
-  end
-
-  // STAGE 6: PAIRWISE ORDER AND LABELS
+  // STAGE 6: PAIRWISE ORDER
   // before_r[i][j], for i < j only: leaf i comes ahead of leaf j. Invalid
   // leaves come after every valid one.
   always_ff @(posedge i_clk) begin
@@ -360,27 +263,10 @@ module tbr_llr
       before_r <= '0;
       for (int i = 0; i < LEAF_MAX; i++) begin
         for (int j = i + 1; j < LEAF_MAX; j++) begin
-          before_r[i][j] <= leaf_valid_r[5][i] && (!leaf_valid_r[5][j] ||
-                            (rescore_r[5][i] < rescore_r[5][j]) ||
-                            ((rescore_r[5][i] == rescore_r[5][j]) &&
-                             (tie_r[5][i] <= tie_r[5][j])));
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
-        for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-          logic [PAM_BITS-1:0] in_phase;
-          logic [PAM_BITS-1:0] quadrature;
-          in_phase   = pam_labels(path_r[5][leaf][2*layer], head_r[5].tag.qam);
-          quadrature = pam_labels(path_r[5][leaf][2*layer+1], head_r[5].tag.qam);
-          for (int index = 0; index < PAM_BITS; index++) begin
-            labels_r[6][leaf][layer][2*index]   <= in_phase[index];
-            labels_r[6][leaf][layer][2*index+1] <= quadrature[index];
-          end
+          before_r[i][j] <= order_valid[i] && (!order_valid[j] ||
+                            (order_rescore[i] < order_rescore[j]) ||
+                            ((order_rescore[i] == order_rescore[j]) &&
+                             (order_tie[i] <= order_tie[j])));
         end
       end
     end
@@ -391,7 +277,7 @@ module tbr_llr
 
   always_comb begin
     for (int i = 0; i < LEAF_MAX; i++) begin
-      is_best[i] = leaf_valid_r[6][i];
+      is_best[i] = select_valid[i];
       for (int j = 0; j < LEAF_MAX; j++) begin
         if (j > i) begin
           is_best[i] = is_best[i] && before_r[i][j];
@@ -409,73 +295,42 @@ module tbr_llr
       best_rescore = '0;
       best_labels  = '0;
       for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
-        best_rescore = best_rescore | (rescore_r[6][leaf] & {RESCORE_W{is_best[leaf]}});
-        best_labels  = best_labels | (labels_r[6][leaf] & {$bits(labels_t) {is_best[leaf]}});
+        best_rescore = best_rescore | (select_rescore[leaf] & {RESCORE_W{is_best[leaf]}});
+        best_labels  = best_labels | (select_labels[leaf] & {$bits(labels_t) {is_best[leaf]}});
       end
       best_rescore_r   <= best_rescore;
       best_labels_r[7] <= best_labels;
     end
   end
 
-  // STAGE 8: DIFFERENCES AND DISAGREEMENT
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
-        logic signed [RESCORE_W:0] difference;
-        difference = (RESCORE_W + 1)'(rescore_r[7][leaf]) - (RESCORE_W + 1)'(best_rescore_r);
-        if (!leaf_valid_r[7][leaf] || (difference > (RESCORE_W + 1)'(DIFF_MAX))) begin
-          diff_r[leaf] <= DIFF_MAX;
-        end else begin
-          diff_r[leaf] <= DIFF_W'(difference);
-        end
-        differs_r[leaf] <= (labels_r[7][leaf] ^ best_labels_r[7]) & {$bits(
-            labels_t
-        ) {leaf_valid_r[7][leaf]}};
+      for (int stage = 8; stage <= 10; stage++) begin
+        best_labels_r[stage] <= best_labels_r[stage-1];
       end
     end
   end
 
-  // STAGE 9: MINIMUM PER QUARTER
-  // Minimum of four values as a two-level tree, so a stage holds two compares.
-  function automatic logic [DIFF_W-1:0] minimum_of_four(input logic [3:0][DIFF_W-1:0] value);
-    logic [DIFF_W-1:0] low;
-    logic [DIFF_W-1:0] high;
-    low  = (value[1] < value[0]) ? value[1] : value[0];
-    high = (value[3] < value[2]) ? value[3] : value[2];
-    return (high < low) ? high : low;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      for (int quarter = 0; quarter < QUARTERS; quarter++) begin
-        for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-          for (int index = 0; index < MAX_QAM_BITS; index++) begin
-            logic [3:0][DIFF_W-1:0] candidate;
-            candidate = {4{DIFF_MAX}};
-            for (int member = 0; member < QUARTER; member++) begin
-              if (differs_r[quarter*QUARTER+member][layer][index]) begin
-                candidate[member] = diff_r[quarter*QUARTER+member];
-              end
-            end
-            quarter_min_r[quarter][layer][index] <= minimum_of_four(candidate);
-          end
+  // BITS
+  always_comb begin
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      for (int index = 0; index < MAX_QAM_BITS; index++) begin
+        for (int leaf = 0; leaf < LEAF_MAX; leaf++) begin
+          bit_differs[layer][index][leaf] = leaf_differs[leaf][layer][index];
         end
       end
     end
   end
 
-  // STAGE 10: MINIMUM PER BIT
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-        for (int index = 0; index < MAX_QAM_BITS; index++) begin
-          logic [3:0][DIFF_W-1:0] candidate;
-          for (int quarter = 0; quarter < QUARTERS; quarter++) begin
-            candidate[quarter] = quarter_min_r[quarter][layer][index];
-          end
-          bit_min_r[layer][index] <= minimum_of_four(candidate);
-        end
-      end
+  for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_layer
+    for (genvar index = 0; index < MAX_QAM_BITS; index++) begin : g_bit
+      tbr_llr_bit u_bit (
+          .i_clk    (i_clk),
+          .i_advance(advance),
+          .i_diff   (leaf_diff),
+          .i_differs(bit_differs[layer][index]),
+          .o_min    (bit_min[layer][index])
+      );
     end
   end
 
@@ -490,7 +345,7 @@ module tbr_llr
         for (int index = 0; index < MAX_QAM_BITS; index++) begin
           logic [ROUND_W-1:0] rounded;
           logic [  MAG_W-1:0] magnitude;
-          rounded = ({1'b0, bit_min_r[layer][index]} +
+          rounded = ({1'b0, bit_min[layer][index]} +
                      (ROUND_W'(1) << (total_shift - (SHIFT_W + 1)'(1)))) >> total_shift;
           magnitude = (rounded > ROUND_W'(MAG_MAX)) ? MAG_MAX : MAG_W'(rounded);
           if (head_r[10].tag.sat) begin

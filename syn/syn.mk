@@ -157,6 +157,7 @@ PNR_MAX_CELLS ?= 40000
 PNR_PARTS_tbr_srch := tbr_srch_expand tbr_list
 PNR_PARTS_tbr_irc := tbr_irc_factor tbr_irc_apply
 PNR_PARTS_tbr_rot := tbr_rot_row
+PNR_PARTS_tbr_llr := tbr_llr_leaf tbr_llr_bit
 PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
 
 pnr:

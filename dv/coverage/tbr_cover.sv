@@ -489,7 +489,7 @@ bind tbr_llr tbr_cover_llr #(
     .i_rank       (head_r[10].tag.rank),
     .i_layers     (head_r[10].tag.layers),
     .i_qam        (head_r[10].tag.qam),
-    .i_bit_min    (bit_min_r)
+    .i_bit_min    (bit_min)
 );
 
 bind tbr_disp_pool tbr_cover_pool #(

@@ -40,7 +40,8 @@ FORMAL_PROOFS := \
 
 FORMAL_SV := $(wildcard dv/formal/*.sv)
 FORMAL_RTL := rtl/tbr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv rtl/tbr_cmd.sv \
-	rtl/tbr_ing_out.sv rtl/tbr_ing.sv rtl/tbr_llr.sv rtl/tbr_disp_queue.sv rtl/tbr_disp_pool.sv \
+	rtl/tbr_ing_out.sv rtl/tbr_ing.sv rtl/tbr_llr_pkg.sv rtl/tbr_llr_leaf.sv rtl/tbr_llr_bit.sv rtl/tbr_llr.sv \
+	rtl/tbr_disp_queue.sv rtl/tbr_disp_pool.sv \
 	rtl/tbr_disp.sv \
 	rtl/tbr_egr_lane.sv rtl/tbr_egr.sv \
 	rtl/tbr_srch_pkg.sv rtl/tbr_list_level.sv rtl/tbr_list.sv rtl/tbr_srch_expand.sv rtl/tbr_srch.sv

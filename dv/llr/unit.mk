@@ -2,7 +2,8 @@ VERILATOR ?= verilator
 BUILD ?= build
 
 LLR_TB := dv/llr/tbr_llr_tb.sv
-LLR_RTL := rtl/tbr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_llr.sv
+LLR_RTL := rtl/tbr_pkg.sv rtl/tbr_llr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_llr_leaf.sv rtl/tbr_llr_bit.sv \
+	rtl/tbr_llr.sv
 LLR_MODEL := $(filter-out %_test.c,$(wildcard dv/model/*.c))
 LLR_JOBS ?= 2
 

@@ -151,6 +151,8 @@ synth-check-%: synth-part-%
 PNR_MAX_CELLS ?= 40000
 PNR_PARTS_tbr_srch := tbr_srch_expand tbr_list
 PNR_PARTS_tbr_irc := tbr_irc_factor tbr_irc_apply
+PNR_PARTS_tbr_rot := tbr_rot_row
+PNR_PARTS_tbr_llr := tbr_llr_leaf tbr_llr_bit
 PNR_PARTS_tbr_qr := tbr_qr_scale tbr_qr_step tbr_qr_cordic tbr_qr_out
 # The first step, because only it has the column keys and it has the most rows.
 # Its netlist does not load yet, because OpenSTA refuses the parameters on the

@@ -18,6 +18,7 @@ rtl/tbr_irc_step.sv
 rtl/tbr_qr.sv
 rtl/tbr_qr_cordic.sv
 rtl/tbr_qr_out.sv
+rtl/tbr_qr_pivot.sv
 rtl/tbr_qr_rsqrt.sv
 rtl/tbr_qr_scale.sv
 rtl/tbr_qr_step.sv

@@ -4,8 +4,8 @@ BUILD ?= build
 QR_TB := dv/qr/tbr_qr.vlt dv/qr/tbr_qr_tb.sv
 QR_INC := dv/common/tbr_random.svh dv/common/tbr_source.svh
 QR_RTL := rtl/tbr_pkg.sv rtl/tbr_qr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv \
-	rtl/tbr_qr_rsqrt.sv rtl/tbr_qr_scale.sv rtl/tbr_qr_cordic.sv rtl/tbr_qr_step.sv \
-	rtl/tbr_qr_out.sv rtl/tbr_qr.sv rtl/tbr_rot.sv
+	rtl/tbr_qr_rsqrt.sv rtl/tbr_qr_scale.sv rtl/tbr_qr_cordic.sv rtl/tbr_qr_pivot.sv \
+	rtl/tbr_qr_step.sv rtl/tbr_qr_out.sv rtl/tbr_qr.sv rtl/tbr_rot.sv
 QR_C := $(filter-out %_test.c,$(wildcard dv/model/*.c)) dv/qr/tbr_qr_float.c
 QR_JOBS ?= 2
 

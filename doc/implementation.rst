@@ -545,17 +545,14 @@ in ``PART_ARGS_<module>`` in ``syn/syn.mk``:
 Part               Stands for                                      Synthesized
 =================  ==============================================  ===========
 ``tbr_qr_scale``   ``u_scale`` with its ``tbr_qr_rsqrt``           36,027
-``tbr_qr_step``    The first step, its CORDIC stages black boxes   25,224
+``tbr_qr_pivot``   Keys, pivot and reorder of ``STEP=0``           23,925
 ``tbr_qr_cordic``  Level 3, iteration 1 of the first step          3,304
 ``tbr_qr_out``     ``u_out``                                       33,537
 =================  ==============================================  ===========
 
 The counts were measured with ``make pnr UNIT=<part> PNR_MAX_CELLS=0``,
-which stops after synthesis. For ``tbr_qr_step`` the target stops before it
-prints the count, as described below, so its figure is read from the
-synthesis report of that run (``synth_stat.txt``). It includes the 57
-black-box instances, which carry no logic, and six fakeregfile macros, five
-for the reorder RAM and one for the tag delay line.
+which stops after synthesis. The count of ``tbr_qr_pivot`` includes six
+fakeregfile macros, five for the reorder RAM and one for the tag delay line.
 
 We took the first step because only it computes the column keys and
 compares them for the pivot, and it has six rows against five in the last
@@ -565,14 +562,11 @@ and in its iterations 0 to 3 every row adds, either in a rotated pair or at
 the constant gain factor. Iteration 0 reads 27-bit entries from level 2, so
 iteration 1 is the widest stage.
 
-The layout of ``tbr_qr_step`` does not run yet. The flow writes the stages'
-parameters on the black-box instances, and OpenSTA's Verilog reader refuses
-them, so ``make pnr`` stops when the netlist is loaded. With the parameters
-removed, OpenROAD stops instead because a black box has no LEF master
-(ORD-2013). The step logic can be laid out once it sits in a module of its
-own, apart from the stages, or once every distinct stage has an abstract
-view. Until then ``make pnr-parts UNIT=tbr_qr`` fails for ``tbr_qr_step``.
-None of the four parts has been routed yet.
+A step is laid out through ``tbr_qr_pivot``, which holds its logic ahead of
+the CORDIC array and no stage. A part with the stages as black boxes cannot
+be placed, because the flow has no view of them. The renormalization and
+the side value stay in ``tbr_qr_step`` beside the array, so no part covers
+them. None of the four parts has been routed yet.
 
 Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, parasitics
 from OpenRCX, run time on two cores of a machine shared with other jobs):

@@ -424,14 +424,17 @@ tbr_qr
   columns first. The group's sideband (job, group id and shift e) is written
   into a 64-entry RAM at the group's sequence number, and the output stage
   reads it back at the same number.
-* ``tbr_qr_step`` is one step k, instantiated ML times. It writes the
-  incoming columns, n live rows of s25 each, into a reorder RAM (4 groups of
-  8 columns in ``tbr_ram_1r1w``) and computes each column's key on the way
-  in. Once the keys of all candidate columns are known it chooses the pivot,
-  reads the pivot column out first and then the others in index order, and
-  streams them through 59 stages: the pre-rotation, 4 levels of 14
-  micro-rotation stages, the renormalization, and the side value with the
-  row retirement. The last step has no key pipeline. Its one candidate is
+* ``tbr_qr_step`` is one step k, instantiated ML times. It holds a
+  ``tbr_qr_pivot``, the CORDIC array and the renormalization. The columns
+  leave the pivot module in pivot order and pass through 59 stages: the
+  pre-rotation, 4 levels of 14 micro-rotation stages, the renormalization,
+  and the side value with the row retirement.
+* ``tbr_qr_pivot`` is the front of a step, ahead of the array. It writes
+  the incoming columns, n live rows of s25 each, into a reorder RAM
+  (4 groups of 8 columns in ``tbr_ram_1r1w``) and computes each column's
+  key on the way in. Once the keys of all candidate columns are known it
+  chooses the pivot, then reads the pivot column out first and the others
+  in index order. The last step has no key pipeline. Its one candidate is
   the pivot, and it starts its reads once all 8 columns of the group are
   written, at a fixed offset from the group's first column, so its latency
   does not depend on where the pivot arrives.
@@ -443,8 +446,8 @@ tbr_qr
   row 0 are dropped after their last use.
 * A column's tag (index, scale, pivot flags and the side values of the steps
   before) is read by no stage of the array. It waits in a delay line on
-  ``tbr_ram_1r1w`` beside the array and rejoins the rows at the side value
-  stage.
+  ``tbr_ram_1r1w`` in ``tbr_qr_pivot`` and rejoins the rows at the side
+  value stage.
 * ``tbr_qr_out`` collects the side values of the last step's columns,
   applies the gain constants in one multiply stage and a rounding stage, and
   computes the rank flags in five more stages: the squares of the R entries,

@@ -536,11 +536,11 @@ instead of hiding another line. The exclusions are:
 - the saturating arm of the 32-bit counters in tbr_cmd, which needs 2^32
   events,
 - the ``rx < 2`` arm in tbr_ing, because tbr_cmd rejects such descriptors,
-- the odd-layer arm of the pivot pairs in tbr_qr_step, since both builds
+- the odd-layer arm of the pivot pairs in tbr_qr_pivot, since both builds
   have an even number of layers,
 - early returns inside an ``if`` or case arm (the rails of the sample and
   product clamps in tbr_ing_out, tbr_irc_apply, tbr_qr_out, tbr_qr_scale,
-  tbr_qr_step and tbr_rot, and the QAM factor in tbr_llr). Verilator 5.052
+  tbr_qr_pivot and tbr_rot, and the QAM factor in tbr_llr). Verilator 5.052
   places the counter after the return, so such a line never counts even
   when it runs. A small case with every arm taken shows zero on each.
 

@@ -151,11 +151,9 @@ synth-check-%: synth-part-%
 PNR_MAX_CELLS ?= 40000
 PNR_PARTS_tbr_srch := tbr_srch_expand tbr_list
 PNR_PARTS_tbr_irc := tbr_irc_factor tbr_irc_apply
-PNR_PARTS_tbr_qr := tbr_qr_scale tbr_qr_step tbr_qr_cordic tbr_qr_out
+PNR_PARTS_tbr_qr := tbr_qr_scale tbr_qr_pivot tbr_qr_cordic tbr_qr_out
 # The first step, because only it has the column keys and it has the most rows.
-# Its netlist does not load yet, because OpenSTA refuses the parameters on the
-# black-box stages and OpenROAD has no LEF master for them.
-PART_ARGS_tbr_qr_step := SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES=tbr_qr_cordic SYNTH_SLANG_ARGS="-G STEP=0"
+PART_ARGS_tbr_qr_pivot := SYNTH_SLANG_ARGS="-G STEP=0"
 # A gain-factor stage of the first step's last level, the widest of the array
 PART_ARGS_tbr_qr_cordic := SYNTH_SLANG_ARGS="-G ROWS=6 -G LEVEL=3 -G ITER=1 -G IN_W=28 -G OUT_W=28"
 PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt

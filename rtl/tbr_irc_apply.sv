@@ -20,15 +20,9 @@ module tbr_irc_apply
 );
 
   localparam int STAGES = 5;
-  localparam int PROD_W = 2 * SAMPLE_W;
-  localparam int TERM_W = PROD_W + 1;
-  localparam int HALF_W = PROD_W + 2;
-  localparam int ACC_W = PROD_W + 3;
-  localparam logic signed [ACC_W-1:0] HALF_LSB = ACC_W'(1) <<< (WHITE_FRAC - 1);
+  localparam int ACC_W = 2 * SAMPLE_W + 3;
   localparam logic signed [ACC_W-WHITE_FRAC-1:0] SAMPLE_MAX = (ACC_W - WHITE_FRAC)'(32767);
   localparam logic signed [ACC_W-WHITE_FRAC-1:0] SAMPLE_MIN = -(ACC_W - WHITE_FRAC)'(32768);
-
-  typedef logic signed [PROD_W-1:0] prod_t;
 
   // Carried alongside the arithmetic
   typedef struct packed {
@@ -38,78 +32,23 @@ module tbr_irc_apply
     logic [SIDE_W-1:0]    side;
   } carry_t;
 
-  logic   [STAGES-1:0]                  valid_r;
-  carry_t                               carry_r [STAGES];
+  logic        [STAGES-1:0]                 valid_r;
+  carry_t                                   carry_r [STAGES];
 
-  // STAGE 1: PRODUCTS
-  // rr, ii, ri and ir products of w[i][j] and x[j], for j <= i
-  prod_t  [MAX_RX-1:0][MAX_RX-1:0][3:0] prod_r;
+  // STAGES 1 TO 4: ROW PRODUCTS AND SUMS
+  // Row i takes the lower triangle of w, columns 0 to i.
+  logic signed [MAX_RX-1:0][1:0][ACC_W-1:0] row_sum;
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      for (int i = 0; i < MAX_RX; i++) begin
-        for (int j = 0; j < MAX_RX; j++) begin
-          if (j <= i) begin
-            prod_r[i][j][0] <= i_w[i][j].re * i_x[j].re;
-            prod_r[i][j][1] <= i_w[i][j].im * i_x[j].im;
-            prod_r[i][j][2] <= i_w[i][j].re * i_x[j].im;
-            prod_r[i][j][3] <= i_w[i][j].im * i_x[j].re;
-          end else begin
-            prod_r[i][j] <= '0;
-          end
-        end
-      end
-    end
-  end
-
-  // STAGE 2: COMPLEX TERMS
-  logic signed [MAX_RX-1:0][MAX_RX-1:0][1:0][TERM_W-1:0] term_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      for (int i = 0; i < MAX_RX; i++) begin
-        for (int j = 0; j < MAX_RX; j++) begin
-          term_r[i][j][0] <= TERM_W'(prod_r[i][j][0]) - TERM_W'(prod_r[i][j][1]);
-          term_r[i][j][1] <= TERM_W'(prod_r[i][j][2]) + TERM_W'(prod_r[i][j][3]);
-        end
-      end
-    end
-  end
-
-  // STAGE 3: PAIR SUMS
-  logic signed [MAX_RX-1:0][1:0][1:0][HALF_W-1:0] half_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      for (int i = 0; i < MAX_RX; i++) begin
-        for (int part = 0; part < 2; part++) begin
-          half_r[i][0][part] <= HALF_W'($signed(
-              term_r[i][0][part]
-          )) + HALF_W'($signed(
-              term_r[i][1][part]
-          ));
-          half_r[i][1][part] <= HALF_W'($signed(
-              term_r[i][2][part]
-          )) + HALF_W'($signed(
-              term_r[i][3][part]
-          ));
-        end
-      end
-    end
-  end
-
-  // STAGE 4: ROW SUMS
-  logic signed [MAX_RX-1:0][1:0][ACC_W-1:0] acc_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      for (int i = 0; i < MAX_RX; i++) begin
-        for (int part = 0; part < 2; part++) begin
-          acc_r[i][part] <= ACC_W'($signed(half_r[i][0][part])) +
-              ACC_W'($signed(half_r[i][1][part])) + HALF_LSB;
-        end
-      end
-    end
+  for (genvar row = 0; row < MAX_RX; row++) begin : g_row
+    tbr_irc_apply_row #(
+        .ROW(row)
+    ) u_row (
+        .i_clk   (i_clk),
+        .i_enable(i_enable),
+        .i_w     (i_w[row][row:0]),
+        .i_x     (i_x[row:0]),
+        .o_sum   (row_sum[row])
+    );
   end
 
   // STAGE 5: ROUNDING AND SATURATION
@@ -130,8 +69,8 @@ module tbr_irc_apply
     if (i_enable) begin
       for (int i = 0; i < MAX_RX; i++) begin
         if (carry_r[3].whiten && (RX_W'(i) < carry_r[3].rx)) begin
-          out_r[i].re <= round_sample(acc_r[i][0]);
-          out_r[i].im <= round_sample(acc_r[i][1]);
+          out_r[i].re <= round_sample(row_sum[i][0]);
+          out_r[i].im <= round_sample(row_sum[i][1]);
         end else begin
           out_r[i] <= carry_r[3].x[i];
         end

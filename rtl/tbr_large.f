@@ -9,6 +9,7 @@ rtl/tbr_ing.sv
 rtl/tbr_ing_out.sv
 rtl/tbr_irc.sv
 rtl/tbr_irc_apply.sv
+rtl/tbr_irc_apply_row.sv
 rtl/tbr_irc_buffer.sv
 rtl/tbr_irc_factor.sv
 rtl/tbr_irc_lane.sv

@@ -524,7 +524,7 @@ tbr_ing    28,293       Whole
 tbr_llr    60,006       Not laid out, one module with no parts
 tbr_rot    76,763       Not laid out, one module with no parts
 tbr_srch   94,471       By parts: ``tbr_srch_expand`` and ``tbr_list``
-tbr_irc    not run      By parts: ``tbr_irc_factor`` and ``tbr_irc_apply``
+tbr_irc    not run      By parts, see below
 tbr_qr     not run      Left out while its pipeline is reworked
 =========  ===========  ==========================================================
 
@@ -532,10 +532,36 @@ The synthesized cell counts are printed by ``make pnr UNIT=<unit>`` before
 placement. tbr_llr and tbr_rot hold their datapath in a single module, and
 the small build is the smallest size the RTL offers, so neither can be laid
 out here at reduced size or by parts. A reduced layout of either needs a
-size parameter that the RTL does not have yet. ``tbr_irc_apply`` is laid out
-with its default side field of one bit, which leaves its arithmetic as it is
-in the unit. The parts of tbr_qr are to be chosen once its rework lands,
-because the rework changes its pipeline.
+size parameter that the RTL does not have yet. The parts of tbr_qr are to be
+chosen once its rework lands, because the rework changes its pipeline.
+
+tbr_irc is laid out as one copy of each of its blocks, each with the
+parameters of its largest instance in the small build (``PART_ARGS`` in
+``syn/syn.mk``). The vector multiplier is represented by its widest row
+(``tbr_irc_apply_row`` with ``ROW=3``, four complex products), because the
+whole ``tbr_irc_apply`` is 83,069 cells. The buffer is represented by the
+group store, which is wider than the RE wait buffer. The factor pipeline
+cannot be laid out yet, because a single elimination lane is already past
+40,000 cells, and with it every ``tbr_irc_step`` and ``tbr_irc_factor``. The
+lane stays in the part list, so ``make pnr-parts UNIT=tbr_irc`` fails on it
+until it is cut into smaller modules. The row scaling holds 68 of the
+factor's multipliers and has not been synthesized alone yet, so its own size
+check decides whether it is laid out. The glue in ``tbr_irc``,
+``tbr_irc_apply`` and ``tbr_irc_step`` is not laid out as a part.
+
+Cell counts of the tbr_irc parts, printed by ``make pnr UNIT=<part>
+PNR_MAX_CELLS=0`` with the part's own ``PART_ARGS``:
+
+=====================  =====================  ========  ==================
+Part                   Parameters             Cells     Layout
+=====================  =====================  ========  ==================
+``tbr_irc_apply_row``  ``ROW=3``              32,866    Yes
+``tbr_irc_buffer``     ``WIDTH=868``,         7,704     Yes, 14 macros
+                       ``DEPTH=32``
+``tbr_irc_lane``       none                   47,368    No, past 40,000
+``tbr_irc_scale``      none                   not run   Not known yet
+``tbr_irc_apply``      ``SIDE_W=1``           83,069    No, by its rows
+=====================  =====================  ========  ==================
 
 Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, parasitics
 from OpenRCX, run time on two cores of a machine shared with other jobs):

@@ -286,7 +286,10 @@ The multipliers are 144 in the six lanes, 28 in the row scales, 40 in V, and
 MAX_LAYERS of every 8 cycles and the lanes for 3 to 6.
 
 The vector multiplier has five stages: 40 real products, complex terms, two
-adder levels and the rounding. One instance serves the REs at one a cycle and
+adder levels and the rounding. The first four stages of each output row are a
+module of their own (``tbr_irc_apply_row``), so that the widest row can be
+laid out alone, while the rounding and the values carried alongside stay in
+``tbr_irc_apply``. One instance serves the REs at one a cycle and
 a second one the H columns, one column a cycle. A group's latency from the
 cycle it is taken to the cycle its record is first offered is 76 cycles in the
 large build and 74 in the small build, within the unit's share of 96 cycles

@@ -150,7 +150,7 @@ synth-check-%: synth-part-%
 # placement starts.
 PNR_MAX_CELLS ?= 40000
 PNR_PARTS_tbr_srch := tbr_srch_expand tbr_list
-PNR_PARTS_tbr_irc := tbr_irc_factor tbr_irc_apply
+PNR_PARTS_tbr_irc := tbr_irc_apply_row tbr_irc_buffer tbr_irc_lane tbr_irc_scale
 PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
 
 # A part can set its own flow variables in PART_ARGS_<module>, such as the
@@ -158,6 +158,11 @@ PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
 # apply to the layout alone, never to the large build's synthesis. The flow
 # has no view of a black box (SYNTH_BLACKBOXES), so a part that keeps one
 # synthesizes but cannot be placed.
+# Row 3 has the most products of the whitening rows
+PART_ARGS_tbr_irc_apply_row := SYNTH_SLANG_ARGS="-G ROW=3"
+# The group store (u_store) is the wider buffer, 868 bits by 32 in the small build
+PART_ARGS_tbr_irc_buffer := SYNTH_SLANG_ARGS="-G WIDTH=868 -G DEPTH=32"
+
 pnr:
 	@mkdir -p $(SYN_BUILD)/small-$(UNIT)
 	$(call orfs,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small) $(PART_ARGS_$(UNIT)) synth

@@ -150,7 +150,7 @@ synth-check-%: synth-part-%
 # placement starts.
 PNR_MAX_CELLS ?= 40000
 PNR_PARTS_tbr_srch := tbr_srch_expand tbr_list
-PNR_PARTS_tbr_irc := tbr_irc_factor tbr_irc_apply
+PNR_PARTS_tbr_irc := tbr_irc_apply_row tbr_irc_buffer tbr_irc_lane tbr_irc_scale
 PNR_PARTS_tbr_rot := tbr_rot_row
 PNR_PARTS_tbr_llr := tbr_llr_leaf tbr_llr_bit
 PNR_PARTS_tbr_qr := tbr_qr_scale tbr_qr_pivot tbr_qr_cordic tbr_qr_out
@@ -158,6 +158,10 @@ PNR_PARTS_tbr_qr := tbr_qr_scale tbr_qr_pivot tbr_qr_cordic tbr_qr_out
 PART_ARGS_tbr_qr_pivot := SYNTH_SLANG_ARGS="-G STEP=0"
 # A gain-factor stage of the first step's last level, the widest of the array
 PART_ARGS_tbr_qr_cordic := SYNTH_SLANG_ARGS="-G ROWS=6 -G LEVEL=3 -G ITER=1 -G IN_W=28 -G OUT_W=28"
+# Row 3 has the most products of the whitening rows
+PART_ARGS_tbr_irc_apply_row := SYNTH_SLANG_ARGS="-G ROW=3"
+# The group store (u_store) is the wider buffer, 868 bits by 32 in the small build
+PART_ARGS_tbr_irc_buffer := SYNTH_SLANG_ARGS="-G WIDTH=868 -G DEPTH=32"
 PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
 
 # A part can set its own flow variables in PART_ARGS_<module>, such as the

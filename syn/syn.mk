@@ -205,6 +205,9 @@ gate-check: gate-netlist
 # their names, so they never clash with the RTL's.
 GATE_TEST ?= smoke
 GATE_SMOKE_DIR = $(BUILD)/gate-smoke/$(UNIT)
+# The platform's flop models race in Verilator, so our own flop models stand
+# in for its sequential cells here (see syn/tbr_gate_flops.sv).
+GATE_SMOKE_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) syn/tbr_gate_flops.sv
 GATE_DEFINE = TBR_GATE_$(shell echo $(UNIT) | tr a-z A-Z)
 
 gate-smoke: gate-netlist $(BUILD)/tb/libtbc.a
@@ -213,7 +216,7 @@ gate-smoke: gate-netlist $(BUILD)/tb/libtbc.a
 	rm -f $(GATE_SMOKE_DIR)/Vtbr_tb
 	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(GATE_SMOKE_DIR) --top-module tbr_tb \
 	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" -D$(GATE_DEFINE) \
-	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_NETLIST) syn/tbr_fakeregfile.v $(GATE_CELLS) \
+	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_NETLIST) syn/tbr_fakeregfile.v $(GATE_SMOKE_CELLS) \
 	  -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv -o Vtbr_tb > $(GATE_SMOKE_DIR)/build.log 2>&1 || \
 	  { grep -m20 '%Error' $(GATE_SMOKE_DIR)/build.log; tail -5 $(GATE_SMOKE_DIR)/build.log; exit 1; }
 	timeout $(TEST_TIMEOUT) $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$(GATE_TEST) +verilator+rand+reset+2 \

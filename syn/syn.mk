@@ -192,8 +192,9 @@ gate-netlist:
 
 gate-check: gate-netlist
 	@test -f syn/$(UNIT)_gate_tb.sv || { echo "no gate-level testbench for $(UNIT)"; exit 1; }
-	$(IVERILOG) -g2012 -o $(GATE_DIR)/gate_tb.vvp -s $(UNIT)_gate_tb \
-	  -DTBR_BUILD_SMALL rtl/tbr_pkg.sv syn/$(UNIT)_gate_tb.sv syn/tbr_fakeregfile.v $(GATE_NETLIST) $(GATE_CELLS)
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/gate_tb.vvp -s $(UNIT)_gate_tb -DTBR_BUILD_SMALL \
+	  rtl/tbr_pkg.sv syn/tbr_gate_check.sv syn/$(UNIT)_gate_tb.sv syn/tbr_fakeregfile.v \
+	  $(GATE_NETLIST) $(GATE_CELLS)
 	$(VVP) -n $(GATE_DIR)/gate_tb.vvp $(GATE_ARGS) | tee $(GATE_DIR)/gate_check.log
 	@grep -qx "GATE CHECK PASSED" $(GATE_DIR)/gate_check.log
 

@@ -3,9 +3,6 @@
 module tbr_cmd_gate_tb;
   import tbr_pkg::*;
 
-  localparam int RESET_CYCLES = 4;
-  localparam int IDLE_CYCLES = 64;
-
   logic                                                    clk;
   logic                                                    rst_n;
   logic                                                    psel;
@@ -29,7 +26,6 @@ module tbr_cmd_gate_tb;
   logic [                   NUM_CARRIERS-1:0]              pivot_flag;
   logic [   NUM_CARRIERS*$bits(events_t)-1:0]              events;
   logic                                                    irq;
-  int                                                      errors;
 
   tbr_cmd u_dut (
       .i_clk              (clk),
@@ -57,13 +53,7 @@ module tbr_cmd_gate_tb;
       .o_irq              (irq)
   );
 
-  initial clk = 1'b0;
-  always #1.3565 clk = !clk;
-
-  // CONTROL OUTPUTS
-  // Read data and the queued descriptors are payload, so only the APB
-  // handshake, the queue's valid bits and job index, the epochs, the abort
-  // requests and the interrupt must be known.
+  // DESCRIPTOR VIEW
   // Icarus loses a struct array on a port of the flat netlist, so the
   // descriptor view is connected as a vector and split here.
   logic [NUM_CARRIERS-1:0][DESC_DEPTH-1:0] queue_valid;
@@ -78,22 +68,24 @@ module tbr_cmd_gate_tb;
     end
   end
 
-  task automatic check_known(input string when);
-    logic [NUM_CARRIERS*(DESC_DEPTH+1)-1:0] queue_state;
-    queue_state = {queue_valid, queue_job};
-    if ((^{pready, pslverr, queue_state, epoch, abort, irq}) === 1'bx) begin
-      $display("ERROR %s: pready=%b pslverr=%b queue=%b epoch=%b abort=%b irq=%b", when, pready,
-               pslverr, queue_state, epoch, abort, irq);
-      errors++;
-    end
-  endtask
+  // CONTROL OUTPUTS
+  // Read data and the queued descriptors are payload, so only the APB
+  // handshake, the queue's valid bits and job index, the epochs, the abort
+  // requests and the interrupt must be known. Nothing is written, so no
+  // descriptor, abort or interrupt may appear.
+  tbr_gate_check #(
+      .CONTROL_W($bits({pready, pslverr, queue_valid, queue_job, epoch, abort, irq})),
+      .QUIET_W  ($bits({queue_valid, abort, irq}))
+  ) u_check (
+      .o_clk    (clk),
+      .o_rst_n  (rst_n),
+      .i_control({pready, pslverr, queue_valid, queue_job, epoch, abort, irq}),
+      .i_quiet  ({queue_valid, abort, irq})
+  );
 
+  // INPUT DRIVE
   initial begin
-    errors = 0;
-
-    // Every flop starts unknown. +no_reset skips the reset to show that the
-    // check can fail.
-    rst_n = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
+    // Every flop starts unknown, and so do the APB address and data.
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -108,30 +100,6 @@ module tbr_cmd_gate_tb;
     block_framing_inc = 1'b0;
     pivot_flag = '0;
     events = '0;
-
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-
-    // IDLE AFTER RESET
-    // Nothing was written, so no descriptor, abort or interrupt may appear.
-    for (int cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
-      @(negedge clk);
-      check_known($sformatf("cycle %0d after reset", cycle));
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (queue_valid[c] !== '0 || abort[c] !== 1'b0) begin
-          $display("ERROR cycle %0d after reset: carrier %0d has a descriptor or abort", cycle, c);
-          errors++;
-        end
-      end
-      if (irq !== 1'b0) begin
-        $display("ERROR cycle %0d after reset: interrupt with no cause", cycle);
-        errors++;
-      end
-    end
-
-    if (errors == 0) $display("GATE CHECK PASSED");
-    else $display("GATE CHECK FAILED: %0d errors", errors);
-    $finish;
   end
 
 endmodule

@@ -3,9 +3,6 @@
 module tbr_disp_gate_tb;
   import tbr_pkg::*;
 
-  localparam int RESET_CYCLES = 4;
-  localparam int IDLE_CYCLES = 64;
-
   logic                                     clk;
   logic                                     rst_n;
   logic                                     lat_valid;
@@ -21,7 +18,6 @@ module tbr_disp_gate_tb;
   logic                                     refund_valid;
   logic [ $bits(refund_t)-1:0]              refund;
   logic [    NUM_CARRIERS-1:0]              slot_free;
-  int                                       errors;
 
   tbr_disp u_dut (
       .i_clk         (clk),
@@ -41,25 +37,22 @@ module tbr_disp_gate_tb;
       .i_slot_free   (slot_free)
   );
 
-  initial clk = 1'b0;
-  always #1.3565 clk = !clk;
-
   // CONTROL OUTPUTS
   // The search job and the bypass tag are payload, qualified by their valids.
-  task automatic check_known(input string when);
-    if ((^{lat_ready, load_valid, bypass_valid}) === 1'bx) begin
-      $display("ERROR %s: lat_ready=%b load_valid=%b bypass_valid=%b", when, lat_ready, load_valid,
-               bypass_valid);
-      errors++;
-    end
-  endtask
+  // No RE arrives, so no engine may be loaded and nothing bypassed.
+  tbr_gate_check #(
+      .CONTROL_W($bits({lat_ready, load_valid, bypass_valid})),
+      .QUIET_W  ($bits({load_valid, bypass_valid}))
+  ) u_check (
+      .o_clk    (clk),
+      .o_rst_n  (rst_n),
+      .i_control({lat_ready, load_valid, bypass_valid}),
+      .i_quiet  ({load_valid, bypass_valid})
+  );
 
+  // INPUT DRIVE
   initial begin
-    errors = 0;
-
     // Every flop starts unknown, and so do the RE and refund payloads.
-    // +no_reset skips the reset to show that the check can fail.
-    rst_n = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
     lat_valid = 1'b0;
     lat = 'x;
     epoch = '0;
@@ -68,24 +61,6 @@ module tbr_disp_gate_tb;
     refund_valid = 1'b0;
     refund = 'x;
     slot_free = '0;
-
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-
-    // IDLE AFTER RESET
-    // No RE arrived, so no engine may be loaded and nothing bypassed.
-    for (int cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
-      @(negedge clk);
-      check_known($sformatf("cycle %0d after reset", cycle));
-      if (load_valid !== '0 || bypass_valid !== '0) begin
-        $display("ERROR cycle %0d after reset: output valid with no input", cycle);
-        errors++;
-      end
-    end
-
-    if (errors == 0) $display("GATE CHECK PASSED");
-    else $display("GATE CHECK FAILED: %0d errors", errors);
-    $finish;
   end
 
 endmodule

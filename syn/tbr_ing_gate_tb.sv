@@ -3,9 +3,6 @@
 module tbr_ing_gate_tb;
   import tbr_pkg::*;
 
-  localparam int RESET_CYCLES = 4;
-  localparam int IDLE_CYCLES = 64;
-
   logic                                                          clk;
   logic                                                          rst_n;
   logic                                                          s_tvalid;
@@ -27,7 +24,6 @@ module tbr_ing_gate_tb;
   logic                                                          re_ready;
   logic       [                $bits(re_rec_t)-1:0]              re;
   desc_view_t                                                    empty_view;
-  int                                                            errors;
 
   tbr_ing u_dut (
       .i_clk              (clk),
@@ -52,29 +48,27 @@ module tbr_ing_gate_tb;
       .o_re               (re)
   );
 
-  initial clk = 1'b0;
-  always #1.3565 clk = !clk;
-
   // CONTROL OUTPUTS
-  // Group and RE records are payload, qualified by their valids.
-  task automatic check_known(input string when);
-    if ((^{s_tready, desc_pop, abort_done, framing_inc, block_framing_inc, grp_valid, re_valid})
-        === 1'bx) begin
-      $display(
-          "ERROR %s: s_tready=%b desc_pop=%b abort_done=%b framing_inc=%b block_framing_inc=%b grp_valid=%b re_valid=%b",
-          when, s_tready, desc_pop, abort_done, framing_inc, block_framing_inc, grp_valid,
-          re_valid);
-      errors++;
-    end
-  endtask
+  // Group and RE records are payload, qualified by their valids. No beat and
+  // no descriptor arrives, so nothing may be popped, counted or sent.
+  tbr_gate_check #(
+      .CONTROL_W($bits(
+          {s_tready, desc_pop, abort_done, framing_inc, block_framing_inc, grp_valid, re_valid}
+      )),
+      .QUIET_W($bits({desc_pop, framing_inc, block_framing_inc, grp_valid, re_valid}))
+  ) u_check (
+      .o_clk(clk),
+      .o_rst_n(rst_n),
+      .i_control({
+        s_tready, desc_pop, abort_done, framing_inc, block_framing_inc, grp_valid, re_valid
+      }),
+      .i_quiet({desc_pop, framing_inc, block_framing_inc, grp_valid, re_valid})
+  );
 
+  // INPUT DRIVE
   initial begin
-    errors = 0;
-
     // Every flop starts unknown, and so do the stream payload and the queued
-    // descriptors behind the queue's valid bits. +no_reset skips the reset to
-    // show that the check can fail.
-    rst_n = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
+    // descriptors behind the queue's valid bits.
     s_tvalid = 1'b0;
     s_tdata = 'x;
     s_tlast = 1'bx;
@@ -87,25 +81,6 @@ module tbr_ing_gate_tb;
     abort = '0;
     grp_ready = 1'b1;
     re_ready = 1'b1;
-
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-
-    // IDLE AFTER RESET
-    // No beat and no descriptor arrived, so nothing may be popped, counted or sent.
-    for (int cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
-      @(negedge clk);
-      check_known($sformatf("cycle %0d after reset", cycle));
-      if (desc_pop !== '0 || framing_inc !== '0 || block_framing_inc !== 1'b0 ||
-          grp_valid !== 1'b0 || re_valid !== 1'b0) begin
-        $display("ERROR cycle %0d after reset: pop, framing count or record with no input", cycle);
-        errors++;
-      end
-    end
-
-    if (errors == 0) $display("GATE CHECK PASSED");
-    else $display("GATE CHECK FAILED: %0d errors", errors);
-    $finish;
   end
 
 endmodule

@@ -15,6 +15,7 @@ rtl/tbr_irc_apply_row.sv
 rtl/tbr_irc_buffer.sv
 rtl/tbr_irc_factor.sv
 rtl/tbr_irc_lane.sv
+rtl/tbr_irc_lane_half.sv
 rtl/tbr_irc_scale.sv
 rtl/tbr_irc_step.sv
 rtl/tbr_qr.sv

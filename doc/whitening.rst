@@ -278,8 +278,24 @@ A lane (``tbr_irc_lane``) computes one update in 8 stages: operand registers,
 24 partial products of 16 x 16 bits (each 31-bit operand split into a signed
 high half and a 15-bit low half), four stages of sums split at 15-bit
 boundaries, so that no add is wider than 36 bits, and a last stage that
-shifts by s_j and clamps. The row scaling (``tbr_irc_scale``) keeps the transform in one of two
-banks while it forms the row scales, and reads it back only for V.
+shifts by s_j and clamps. The real and the imaginary part of an update each
+run through a module of their own (``tbr_irc_lane_half``), which holds its
+own operand registers and shift delay, and the lane keeps only the valid and
+update pipeline.
+
+The row scaling (``tbr_irc_scale``) keeps the transform in one of two banks
+while it forms the row scales, and reads it back only for V. Its arithmetic
+is placed in two modules per row:
+
+- ``tbr_irc_scale_root`` forms P_i, e_i, the mantissa and the reciprocal
+  square root up to the last Newton product (stages 0 to 11).
+- ``tbr_irc_scale_row`` holds the row's part of the banks and forms r_i, the
+  row of V with its alignment and largest magnitude, and the row of W
+  (stages 12 to 19).
+
+The smallest row exponent, b, q and sigma squared stay in
+``tbr_irc_scale``. The lane and the row scaling are cut this way so that the
+factor pipeline can be laid out by parts.
 
 The multipliers are 144 in the six lanes, 28 in the row scales, 40 in V, and
 40 each in the H and RE vector multipliers. The H multiplier is busy for

@@ -14,6 +14,8 @@ package tbr_irc_pkg;
   localparam int Q_OFFSET = 16 + E_ONE_BITS / 2;
   localparam int SCALE_W = 50;  // p_i times E_ii
   localparam int ROW_EXP_W = 5;  // e_i, 8 to 24
+  localparam int ROW_SCALE_W = 16;  // r_i and its seed
+  localparam int NEWTON_W = 28;  // last Newton product of r_i
   localparam int V_W = 47;  // E_ik times r_i
   localparam int LANES = 2;  // elimination lanes per step
   localparam int STEPS = MAX_RX - 1;

@@ -285,13 +285,13 @@ update pipeline.
 
 The row scaling (``tbr_irc_scale``) keeps the transform in one of two banks
 while it forms the row scales, and reads it back only for V. Its arithmetic
-is placed in two modules per row:
+is placed in two modules:
 
-- ``tbr_irc_scale_root`` forms P_i, e_i, the mantissa and the reciprocal
-  square root up to the last Newton product (stages 0 to 11).
-- ``tbr_irc_scale_row`` holds the row's part of the banks and forms r_i, the
-  row of V with its alignment and largest magnitude, and the row of W
-  (stages 12 to 19).
+- ``tbr_irc_scale_root``, one per row, forms P_i, e_i, the mantissa and the
+  reciprocal square root up to the last Newton product (stages 0 to 11).
+- ``tbr_irc_scale_entry``, one per entry of the lower triangle, holds the
+  entry's part of the banks and forms its own copy of r_i, then V_ik with its
+  alignment and magnitude, and W_ik (stages 12 to 19).
 
 The smallest row exponent, b, q and sigma squared stay in
 ``tbr_irc_scale``. The lane and the row scaling are cut this way so that the

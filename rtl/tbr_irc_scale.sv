@@ -86,7 +86,7 @@ module tbr_irc_scale
     end
   end
 
-  // STAGES 12 TO 19: ROWS OF V AND W
+  // STAGES 12 TO 19: ENTRIES OF V AND W
   logic   [MAX_RX-1:0][V_W-1:0] magnitude;
   white_t                       white;
   logic                         keep;
@@ -95,31 +95,43 @@ module tbr_irc_scale
   assign keep = side_r[18].irc && !side_r[18].degenerate;
 
   for (genvar row = 0; row < MAX_RX; row++) begin : g_row
-    tbr_irc_scale_row #(
-        .ROW(row)
-    ) u_row (
-        .i_clk      (i_clk),
-        .i_enable   (i_enable),
-        .i_write    (i_enable && i_valid),
-        .i_fill_slot(fill_slot_r),
-        .i_e        (i_work.e[row][row:0]),
-        .i_read_slot(slot_pipe_r[READ_STAGE]),
-        .i_seed     (seed[row]),
-        .i_newton   (newton[row]),
-        .i_align    (ROW_EXP_W'(row_exp_r[ALIGN_STAGE][row] - exp_min_r[ALIGN_STAGE])),
-        .i_length   (length_r),
-        .i_keep     (keep && (RX_W'(row) < side_r[18].rx)),
-        .o_magnitude(magnitude[row]),
-        .o_w        (white[row][row:0])
-    );
+    logic [V_W-1:0] entry_magnitude[row+1];
+    logic [V_W-1:0] row_magnitude;
 
-    if (row < MAX_RX - 1) begin : g_upper
-      assign white[row][MAX_RX-1:row+1] = '0;
+    for (genvar k = 0; k <= row; k++) begin : g_entry
+      tbr_irc_scale_entry u_entry (
+          .i_clk      (i_clk),
+          .i_enable   (i_enable),
+          .i_write    (i_enable && i_valid),
+          .i_fill_slot(fill_slot_r),
+          .i_e        (i_work.e[row][k]),
+          .i_read_slot(slot_pipe_r[READ_STAGE]),
+          .i_seed     (seed[row]),
+          .i_newton   (newton[row]),
+          .i_align    (ROW_EXP_W'(row_exp_r[ALIGN_STAGE][row] - exp_min_r[ALIGN_STAGE])),
+          .i_length   (length_r),
+          .i_keep     (keep && (RX_W'(row) < side_r[18].rx)),
+          .o_magnitude(entry_magnitude[k]),
+          .o_w        (white[row][k])
+      );
     end
+
+    for (genvar k = row + 1; k < MAX_RX; k++) begin : g_upper
+      assign white[row][k] = '0;
+    end
+
+    always_comb begin
+      row_magnitude = '0;
+      for (int k = 0; k <= row; k++) begin
+        row_magnitude |= entry_magnitude[k];
+      end
+    end
+
+    assign magnitude[row] = row_magnitude;
   end
 
   // STAGE 17: GROUP EXPONENT
-  // The row magnitudes are registered unmasked, and rows past rx are left out here.
+  // The entry magnitudes are registered unmasked, and rows past rx are left out here.
   logic        [V_W-1:0] mag_or;
   logic signed [    7:0] q_r;
 
@@ -159,7 +171,7 @@ module tbr_irc_scale
   end
 
   // STAGE 19: RESULT
-  // W is registered in the rows, which clear it for a group that is not whitened.
+  // W is registered in the entries, which clear it for a group that is not whitened.
   factor_out_t result_r;
 
   always_ff @(posedge i_clk) begin

@@ -18,8 +18,8 @@ rtl/tbr_irc_factor.sv
 rtl/tbr_irc_lane.sv
 rtl/tbr_irc_lane_half.sv
 rtl/tbr_irc_scale.sv
+rtl/tbr_irc_scale_entry.sv
 rtl/tbr_irc_scale_root.sv
-rtl/tbr_irc_scale_row.sv
 rtl/tbr_irc_step.sv
 rtl/tbr_qr.sv
 rtl/tbr_qr_cordic.sv

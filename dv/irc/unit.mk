@@ -3,7 +3,7 @@ IRC_INC := dv/common/tbr_random.svh dv/common/tbr_source.svh
 IRC_RTL := rtl/tbr_pkg.sv rtl/tbr_irc_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv \
 	rtl/tbr_irc_buffer.sv rtl/tbr_irc_apply_row.sv rtl/tbr_irc_apply.sv rtl/tbr_irc_lane_half.sv \
 	rtl/tbr_irc_lane.sv rtl/tbr_irc_step.sv rtl/tbr_irc_scale_root.sv \
-	rtl/tbr_irc_scale_row.sv rtl/tbr_irc_scale.sv rtl/tbr_irc_factor.sv rtl/tbr_irc.sv
+	rtl/tbr_irc_scale_entry.sv rtl/tbr_irc_scale.sv rtl/tbr_irc_factor.sv rtl/tbr_irc.sv
 IRC_C := $(filter-out %_test.c,$(wildcard dv/model/*.c)) dv/irc/tbr_irc_float.c
 IRC_JOBS ?= 2
 IRC_SEEDS ?= 1 2

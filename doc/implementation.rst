@@ -524,7 +524,7 @@ tbr_ing    28,293       Whole
 tbr_llr    60,006       By parts: ``tbr_llr_leaf`` and ``tbr_llr_bit``
 tbr_rot    76,763       By parts: ``tbr_rot_row``
 tbr_srch   94,471       By parts: ``tbr_srch_expand`` and ``tbr_list``
-tbr_irc    not run      By parts: ``tbr_irc_factor`` and ``tbr_irc_apply``
+tbr_irc    not run      By parts, see below
 tbr_qr     not run      By parts: ``tbr_qr_scale``, ``tbr_qr_step``, ``tbr_qr_cordic`` and ``tbr_qr_out``
 =========  ===========  ====================================================================================
 
@@ -558,9 +558,7 @@ and likewise for tbr_llr with both of its parts). Their counts include the
 black-box instances and are read from the flow's ``synth_stat.txt``, because
 the flow then stops in its ``synth_odb`` step (ORD-2013), as a black box has
 no LEF view. The shells are therefore not laid out, like the glue logic of
-the other units that are laid out by parts. ``tbr_irc_apply`` is laid out
-with its default side field of one bit, which leaves its arithmetic as it is
-in the unit.
+the other units that are laid out by parts.
 
 tbr_qr instantiates ``tbr_qr_cordic`` 114 times in the small build, 57 times
 in each of its two steps, so it is laid out as one copy of each distinct
@@ -593,6 +591,46 @@ the CORDIC array and no stage. A part with the stages as black boxes cannot
 be placed, because the flow has no view of them. The renormalization and
 the side value stay in ``tbr_qr_step`` beside the array, so no part covers
 them. None of the four parts has been routed yet.
+
+tbr_irc is laid out in the same way, as one copy of each distinct block with
+the parameters of its largest instance in the small build:
+
+========================  ========================  =========  ======
+Part                      Parameters                Instances  Cells
+========================  ========================  =========  ======
+``tbr_irc_apply_row``     ``ROW=3``                 8          32,866
+``tbr_irc_buffer``        ``WIDTH=868 DEPTH=32``    2          7,704
+``tbr_irc_lane_half``     ``PART=0``                12         23,867
+``tbr_irc_scale_root``    none                      4          9,922
+``tbr_irc_scale_entry``   none                      10         11,495
+========================  ========================  =========  ======
+
+The counts were measured with ``make pnr UNIT=<part> PNR_MAX_CELLS=0``, and
+that of ``tbr_irc_buffer`` includes 14 fakeregfile macros. All five parts are
+under 40,000 cells and can be laid out, and none has been routed yet.
+
+- The whitening products are represented by their widest row, with four
+  complex products, and the buffers by the group store, which is wider than
+  the RE wait buffer.
+- The factor pipeline is represented by the real half of an elimination
+  lane, by the exponent and reciprocal square root of one row, and by one
+  entry of V and W. The two halves of a lane differ only in the sign of
+  their third product.
+
+A whole lane synthesized to 47,368 cells and the whole row scaling to
+147,975, so their arithmetic was moved into these modules. A module for one
+row of V and W still came to 42,988 cells with the four entries of the last
+row, so the row scaling is cut per entry.
+
+Every multiplier of the factor pipeline's parts is fed from a register of
+its own part. Each half of a lane therefore registers its own copy of the
+operands and the shift (190 more flops per lane, six lanes), and each entry
+forms its own copy of r_i (96 more flops). Each entry also registers its own magnitude, where the
+row scaling registered only their OR (423 more flops). The glue in
+``tbr_irc``, ``tbr_irc_apply``, ``tbr_irc_factor``, ``tbr_irc_step``,
+``tbr_irc_lane`` and ``tbr_irc_scale`` is not laid out. Note that the
+products of ``tbr_irc_apply_row`` still take their operands straight from its
+ports, as they did before the row was moved out of ``tbr_irc_apply``.
 
 Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, parasitics
 from OpenRCX, run time on two cores of a machine shared with other jobs):

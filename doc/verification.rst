@@ -547,7 +547,7 @@ engine and LLR benches. The long tests were not run with coverage.
 
 The lines still missed are an abort that arrives during a close-out or
 between a header and its queue lookup in tbr_ing, the reciprocal clamp in
-tbr_irc_factor, the output saturation of the whitening scale in
+tbr_irc_factor, the output saturation of W in the row scaling of
 tbr_irc_scale, a zero operand of the bit-length step in tbr_qr_out and one
 entry of the reciprocal square root table. The only other branch missed is a
 refund in tbr_disp_pool for the slot looked up in the same cycle.

@@ -150,7 +150,8 @@ synth-check-%: synth-part-%
 # placement starts.
 PNR_MAX_CELLS ?= 40000
 PNR_PARTS_tbr_srch := tbr_srch_expand tbr_list
-PNR_PARTS_tbr_irc := tbr_irc_apply_row tbr_irc_buffer tbr_irc_lane tbr_irc_scale
+PNR_PARTS_tbr_irc := tbr_irc_apply_row tbr_irc_buffer tbr_irc_lane_half tbr_irc_scale_root \
+  tbr_irc_scale_entry
 PNR_PARTS_tbr_rot := tbr_rot_row
 PNR_PARTS_tbr_llr := tbr_llr_leaf tbr_llr_bit
 PNR_PARTS_tbr_qr := tbr_qr_scale tbr_qr_pivot tbr_qr_cordic tbr_qr_out
@@ -162,6 +163,8 @@ PART_ARGS_tbr_qr_cordic := SYNTH_SLANG_ARGS="-G ROWS=6 -G LEVEL=3 -G ITER=1 -G I
 PART_ARGS_tbr_irc_apply_row := SYNTH_SLANG_ARGS="-G ROW=3"
 # The group store (u_store) is the wider buffer, 868 bits by 32 in the small build
 PART_ARGS_tbr_irc_buffer := SYNTH_SLANG_ARGS="-G WIDTH=868 -G DEPTH=32"
+# The halves of a lane differ only in the sign of their third product, so the real half stands for both
+PART_ARGS_tbr_irc_lane_half := SYNTH_SLANG_ARGS="-G PART=0"
 PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
 
 # A part can set its own flow variables in PART_ARGS_<module>, such as the

@@ -524,8 +524,8 @@ tbr_ing    28,293       Whole
 tbr_llr    60,006       By parts: ``tbr_llr_leaf`` and ``tbr_llr_bit``
 tbr_rot    76,763       By parts: ``tbr_rot_row``
 tbr_srch   94,471       By parts: ``tbr_srch_expand`` and ``tbr_list``
-tbr_irc    not run      By parts: ``tbr_irc_factor`` and ``tbr_irc_apply``
-tbr_qr     not run      By parts: ``tbr_qr_scale``, ``tbr_qr_step``, ``tbr_qr_cordic`` and ``tbr_qr_out``
+tbr_irc    not run      By parts, see below
+tbr_qr     not run      By parts: ``tbr_qr_scale``, ``tbr_qr_pivot``, ``tbr_qr_cordic`` and ``tbr_qr_out``
 =========  ===========  ====================================================================================
 
 The synthesized cell counts are printed by ``make pnr UNIT=<unit>`` before
@@ -558,9 +558,35 @@ and likewise for tbr_llr with both of its parts). Their counts include the
 black-box instances and are read from the flow's ``synth_stat.txt``, because
 the flow then stops in its ``synth_odb`` step (ORD-2013), as a black box has
 no LEF view. The shells are therefore not laid out, like the glue logic of
-the other units that are laid out by parts. ``tbr_irc_apply`` is laid out
-with its default side field of one bit, which leaves its arithmetic as it is
-in the unit.
+the other units that are laid out by parts.
+
+tbr_irc is laid out as one copy of each of its blocks, each with the
+parameters of its largest instance in the small build (``PART_ARGS`` in
+``syn/syn.mk``). The vector multiplier is represented by its widest row
+(``tbr_irc_apply_row`` with ``ROW=3``, four complex products), because the
+whole ``tbr_irc_apply`` is 83,069 cells. The buffer is represented by the
+group store, which is wider than the RE wait buffer. The factor pipeline
+cannot be laid out yet, because a single elimination lane is already past
+40,000 cells, and with it every ``tbr_irc_step`` and ``tbr_irc_factor``. The
+lane stays in the part list, so ``make pnr-parts UNIT=tbr_irc`` fails on it
+until it is cut into smaller modules. The row scaling holds 68 of the
+factor's multipliers and has not been synthesized alone yet, so its own size
+check decides whether it is laid out. The glue in ``tbr_irc``,
+``tbr_irc_apply`` and ``tbr_irc_step`` is not laid out as a part.
+
+Cell counts of the tbr_irc parts, printed by ``make pnr UNIT=<part>
+PNR_MAX_CELLS=0`` with the part's own ``PART_ARGS``:
+
+=====================  =====================  ========  ==================
+Part                   Parameters             Cells     Layout
+=====================  =====================  ========  ==================
+``tbr_irc_apply_row``  ``ROW=3``              32,866    Yes
+``tbr_irc_buffer``     ``WIDTH=868``,         7,704     Yes, 14 macros
+                       ``DEPTH=32``
+``tbr_irc_lane``       none                   47,368    No, past 40,000
+``tbr_irc_scale``      none                   not run   Not known yet
+``tbr_irc_apply``      ``SIDE_W=1``           83,069    No, by its rows
+=====================  =====================  ========  ==================
 
 tbr_qr instantiates ``tbr_qr_cordic`` 114 times in the small build, 57 times
 in each of its two steps, so it is laid out as one copy of each distinct

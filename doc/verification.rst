@@ -490,7 +490,7 @@ that abort loads it first, but no induction depth closes, because an
 unreachable state with the abort pending and the two copies disagreeing
 persists for any number of cycles.
 
-M11 (the reset value of the tbr_qr_step write bank) is the second waiver.
+M11 (the reset value of the tbr_qr_pivot write bank) is the second waiver.
 The bank index is used only relative to itself, and every bank resets to zero
 and is written before it is read, but the equivalence passes do not close on
 a differing reset value. M25 (the tbr_qr_scale generator enable) is killed by

@@ -3,25 +3,25 @@ module tbr_llr_leaf
   import tbr_pkg::*;
   import tbr_llr_pkg::*;
 (
-    input  logic                                           i_clk,
-    input  logic                                           i_advance,
-    input  logic        [MAX_LEVELS-1:0][       PAM_W-1:0] i_path,
-    input  logic        [  METRIC_W-1:0]                   i_exact,
-    input  logic        [     TIE_W-1:0]                   i_tie,
-    input  logic                                           i_present,         // stage 0
-    input  logic        [     LAYER_W:0]                   i_levels,          // stage 0
-    input  logic        [       K_W-1:0]                   i_factor,          // stage 1
-    input  logic        [     QAM_W-1:0]                   i_qam,             // stage 5
-    input  logic signed [ RESCORE_W-1:0]                   i_best_rescore,
-    input  logic        [MAX_LAYERS-1:0][MAX_QAM_BITS-1:0] i_best_labels,
-    output logic                                           o_order_valid,
-    output logic signed [ RESCORE_W-1:0]                   o_order_rescore,
-    output logic        [     TIE_W-1:0]                   o_order_tie,
-    output logic                                           o_select_valid,
-    output logic signed [ RESCORE_W-1:0]                   o_select_rescore,
-    output logic        [MAX_LAYERS-1:0][MAX_QAM_BITS-1:0] o_select_labels,
-    output logic        [    DIFF_W-1:0]                   o_diff,
-    output logic        [MAX_LAYERS-1:0][MAX_QAM_BITS-1:0] o_differs
+    input  logic                    i_clk,
+    input  logic                    i_advance,
+    input  path_t                   i_path,
+    input  logic     [METRIC_W-1:0] i_exact,
+    input  logic     [   TIE_W-1:0] i_tie,
+    input  logic                    i_present,         // stage 0
+    input  logic     [   LAYER_W:0] i_levels,          // stage 0
+    input  logic     [     K_W-1:0] i_factor,          // stage 1
+    input  logic     [   QAM_W-1:0] i_qam,             // stage 5
+    input  rescore_t                i_best_rescore,
+    input  labels_t                 i_best_labels,
+    output logic                    o_order_valid,
+    output rescore_t                o_order_rescore,
+    output logic     [   TIE_W-1:0] o_order_tie,
+    output logic                    o_select_valid,
+    output rescore_t                o_select_rescore,
+    output labels_t                 o_select_labels,
+    output logic     [  DIFF_W-1:0] o_diff,
+    output labels_t                 o_differs
 );
 
   // PAM LABELS

@@ -36,8 +36,6 @@ module tbr_rot
     lat_rec_t             rec;     // everything but y-hat
   } ctl_t;
 
-  typedef logic signed [ACC_W-1:0] acc_t;
-
   // GROUP STORE
   qr_rec_t                                          cur_r;
   logic                                             cur_valid_r;
@@ -73,7 +71,7 @@ module tbr_rot
   // MAC PIPELINE
   logic      [                PIPE-1:0]             pipe_valid_r;
   ctl_t      [                PIPE-1:0]             pipe_ctl_r;
-  acc_t      [       ROWS_PER_PASS-1:0][       1:0] half;
+  rot_acc_t  [       ROWS_PER_PASS-1:0][       1:0] half;
   cplx_lat_t [          MAX_LAYERS-1:0]             y_hat_r;
   cplx_lat_t [          MAX_LAYERS-1:0]             y_hat_nxt;
   logic                                             push;
@@ -244,9 +242,9 @@ module tbr_rot
   end
 
   // ROUNDING AND ASSEMBLY
-  function automatic logic signed [LAT_W-1:0] shift_sat(input acc_t value,
+  function automatic logic signed [LAT_W-1:0] shift_sat(input rot_acc_t value,
                                                         input logic [G_SHIFT_W-1:0] shift);
-    acc_t shifted;
+    rot_acc_t shifted;
     shifted = value >>> (5'd23 - 5'(shift));
     if (shifted > ACC_W'(32767)) return 16'sd32767;
     if (shifted < -ACC_W'(32768)) return -16'sd32768;

@@ -4,11 +4,11 @@ module tbr_rot_row
   import tbr_qr_pkg::*;
   import tbr_rot_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  cplx16_t [   MAX_RX-1:0]                i_g,
-    input  cplx16_t [   MAX_RX-1:0]                i_y,
-    input  logic    [G_SHIFT_W-1:0]                i_shift,  // of the RE in the sum stage
-    output logic    [          1:0][ROT_ACC_W-1:0] o_half    // re, im
+    input  logic                     i_clk,
+    input  cplx16_t  [   MAX_RX-1:0] i_g,
+    input  cplx16_t  [   MAX_RX-1:0] i_y,
+    input  logic     [G_SHIFT_W-1:0] i_shift,  // of the RE in the sum stage
+    output rot_acc_t [          1:0] o_half    // re, im
 );
 
   cplx16_t   [MAX_RX-1:0]             op_g_r;

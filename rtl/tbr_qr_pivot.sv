@@ -23,13 +23,12 @@ module tbr_qr_pivot
   localparam int KEY_STAGES = 5;  // square, then four adder levels
   localparam int TOKEN_DELAY = LAST ? QR_COLS - 1 : MAX_LAYERS + KEY_STAGES;
   localparam int PAIRS = (MAX_LAYERS + 1) / 2;
-  localparam int STAGES = 1 + LEVELS * NITER;
   localparam int RAM_DEPTH = BANKS * 8;
   localparam int RAM_ADDR_W = BANK_W + COL_W;
   localparam int WORD_W = $bits(cplx_entry_t) * ROWS + TAG_IN_W;
   localparam int TAG_DEPTH = 64;
   localparam int TAG_ADDR_W = 6;
-  localparam int TAG_DELAY = STAGES;  // array input to the read of the renormalized column
+  localparam int TAG_DELAY = ARRAY_STAGES;  // array input to the read of the renormalized column
   localparam logic [ALIGNED_KEY_W-1:0] KEY_MAX = '1;
   localparam int SQUARES = 16;  // eight rows at most
 

@@ -8,6 +8,7 @@ package tbr_qr_pkg;
   localparam int COL_W = 3;  // column index
   localparam int NITER = 14;  // micro-rotations per level
   localparam int LEVELS = 4;  // phase level and three real levels
+  localparam int ARRAY_STAGES = 1 + LEVELS * NITER;  // CORDIC stages of one step
   localparam int FACTORS = 4;  // gain factors of a row that sits a level out
   localparam int BANKS = 4;  // groups held by a reorder RAM
   localparam int BANK_W = 2;

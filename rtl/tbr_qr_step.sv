@@ -21,7 +21,7 @@ module tbr_qr_step
 );
 
   localparam bit LAST = (STEP == MAX_LAYERS - 1);
-  localparam int STAGES = 1 + LEVELS * NITER;
+  localparam int STAGES = ARRAY_STAGES;
   localparam logic [7:0] ALL_ROWS = 8'((1 << ROWS) - 1);
 
   // ROWS USED IN THE LAST STEP

@@ -525,7 +525,7 @@ tbr_llr    60,006       By parts: ``tbr_llr_leaf`` and ``tbr_llr_bit``
 tbr_rot    76,763       By parts: ``tbr_rot_row``
 tbr_srch   94,471       By parts: ``tbr_srch_expand`` and ``tbr_list``
 tbr_irc    not run      By parts, see below
-tbr_qr     not run      By parts: ``tbr_qr_scale``, ``tbr_qr_step``, ``tbr_qr_cordic`` and ``tbr_qr_out``
+tbr_qr     not run      By parts: ``tbr_qr_scale``, ``tbr_qr_pivot``, ``tbr_qr_cordic`` and ``tbr_qr_out``
 =========  ===========  ====================================================================================
 
 The synthesized cell counts are printed by ``make pnr UNIT=<unit>`` before

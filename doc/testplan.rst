@@ -264,6 +264,67 @@ logs, for example ``abort.large``.
        entries beyond rx, the samples beyond rx and the upper half of the
        last RE beat of an odd group. Half of the ignored samples are full
        scale and no other sample saturates, so ``CNT_SAT`` must stay zero
+   * - ``abort_both``
+     - large
+     - One ``ABORT`` write of 3 with output of both carriers owed, threads
+       of both in flight and an entry queued on each. Each carrier must end
+       as an abort of it alone would end it (interface note, Abort): a
+       prefix of its output with at most one abort beat, ``QUEUE`` reading 0
+       right after the write, its own cause 6, and at least one expected
+       beat discarded. Both then take a new job
+   * - ``abort_closeout``
+     - both
+     - An abort of carrier 0 64 cycles into the ``TREADY``-low stretch of a
+       close-out (interface note, Input stall after a close-out, and Abort).
+       Three cases: a symbol truncated after 4 of 600 REs with the sink held,
+       the same with the sink running, and a queued 600-RE descriptor closed
+       out whole by a header that skips it, with the sink held. In the large
+       build a carrier 1 packet waits behind the stall and must come out
+       whole. The abort must finish with the sink still held when no output
+       packet is open, ``TREADY`` must return within 5,000 cycles, carrier 0
+       must send nothing of its old jobs where the sink was held and a
+       prefix with at most one abort beat otherwise, the truncation or the
+       skip must be its only framing error, and a new job must follow
+   * - ``abort_strobe``
+     - both
+     - ``ABORT`` writes with output of every carrier in flight: data zero,
+       every ``PSTRB`` bit clear, and ``PSTRB[0]`` alone clear with all data
+       bits set. Because a byte whose strobe is clear is not written
+       (interface note, Register map), none may abort anything: ``ABORT``
+       reads 0, no cause 6 sets and every expected beat leaves. Writes with
+       ``PSTRB`` 0001 and the other bytes all ones then abort carrier 0, and
+       in the large build carrier 1 alone
+   * - ``push_strobe``
+     - both
+     - ``DESC0`` to ``DESC2`` rewritten one or two bytes at a time, the bytes
+       with their strobe clear carrying values that a check would reject.
+       The test merges the bytes itself and reads every staging register back
+       against that merge (interface note, Register map and Descriptors).
+       ``PUSH`` is written with ``PSTRB`` 1000, 0001 and 0110 and must push
+       each time, once with reject code 10 for num_re 50 at group 4. The two
+       accepted descriptors then carry packets of their merged sizes
+   * - ``cnt_clear_rank``
+     - both
+     - As ``cnt_clear_carrier`` for ``CNT_RANK`` and cause 3 of every
+       carrier, on one RE whose channel has rank one
+   * - ``cnt_clear_reject``
+     - both
+     - A push with symbol 14, with a clear of ``CNT_REJECT`` or a W1C of
+       cause 0 before the ``PUSH`` or 0 to 2 idle cycles after it, each run
+       from reset. The event cycle is taken as two cycles before ``o_irq``
+       rises, and a clear must keep the count or cause when it completes up
+       to that cycle and remove it after (interface note, Ordering and
+       collisions). ``o_irq`` must rise 2 or 3 cycles after the ``PUSH``
+       completes, see the open points below
+   * - ``irq_lag``
+     - both
+     - ``o_irq`` against a W1C of a set and enabled cause: high in the
+       cycle after the write completes and low in the next (interface note,
+       Global registers). The pivot cause (an all-zero covariance at irc=1)
+       and the abort cause (an abort held by an open packet until the sink
+       returns) get the W1C runs of ``cnt_clear_carrier`` around the event
+       cycle taken from ``o_irq``. The lag after an ``IRQ_ENABLE`` write is
+       printed and must be at most four cycles
 
 Features
 --------
@@ -280,7 +341,8 @@ labels in ``dv/coverage/tbr_cover.sv``.
      - Tests
      - Cover points
    * - Descriptor push over APB4, shadow configuration per job
-     - ``regs``, ``random``, ``queue_full``, ``push_header``, ``test-model``
+     - ``regs``, ``random``, ``queue_full``, ``push_header``, ``push_strobe``,
+       ``test-model``
      - ``c_queue_full``, ``c_pop_from_full``
    * - Reject with a code, descriptor kept off the datapath
      - ``reject_codes``, ``reject_middle``, ``regs``
@@ -293,12 +355,13 @@ labels in ``dv/coverage/tbr_cover.sv``.
      - ``c_reject_queue_full``, ``c_queue_full``
    * - Abort of one carrier without touching the other
      - ``abort``, ``abort_in_flight``, ``abort_overlap``, ``drop_states``,
-       ``abort_header``
+       ``abort_header``, ``abort_both``, ``abort_closeout``, ``abort_strobe``
      - ``c_abort``, ``c_abort_active``, ``c_abort_drop``,
        ``c_abort_both_in_flight``, ``c_abort_beat``, ``c_flush``,
        ``c_push_during_abort``, ``c_abort_again``
    * - Sticky counters and interrupt
-     - ``regs``, ``cnt_clear``, ``cnt_clear_carrier``, ``robust``, ``abort``
+     - ``regs``, ``cnt_clear``, ``cnt_clear_carrier``, ``cnt_clear_rank``,
+       ``cnt_clear_reject``, ``irq_lag``, ``robust``, ``abort``
      - ``c_irq``, ``c_framing``, ``c_block_framing``
    * - Input parsing of channel, covariance and RE beats
      - ``smoke``, ``random``, ``robust``, ``ignored_fields``
@@ -432,11 +495,65 @@ Corner cases
      - none, as ``push_header``
    * - A counter clear or an ``IRQ_STATUS`` write in the cycle of an event
      - ``cnt_clear`` (block framing), ``cnt_clear_carrier`` (framing,
-       saturation and cap of each carrier)
+       saturation and cap of each carrier), ``cnt_clear_rank``,
+       ``cnt_clear_reject`` (clears on either side only, see below),
+       ``irq_lag`` (pivot and abort causes)
      - none, the tests find the event cycle from ``o_irq``
+   * - An abort in the middle of a close-out
+     - ``abort_closeout``
+     - none, the test finds the stall at the ports
+   * - Writes with some ``PSTRB`` bits clear to ``ABORT``, the staging
+       registers and ``PUSH``
+     - ``abort_strobe``, ``push_strobe``, ``regs`` (other registers)
+     - none
    * - Ignored input fields that are not zero
      - ``ignored_fields``
      - none
+
+Limits of the top-level tests
+-----------------------------
+
+Some rules cannot be reached at the ports, and we test them elsewhere:
+
+- Counter saturation at 0xFFFF_FFFF needs 2^32 events. At one event a
+  cycle that is 4.3 billion cycles, or days of simulation, and the interface
+  note gives no way to preset a counter, since a write only clears it. No
+  top-level test reaches it. The tbr_cmd proofs of ``make formal``
+  (``a_cnt_step``, ``a_cnt_hold``, ``a_cnt_clear``) and the SVA bench of
+  ``make test-formal-sva`` cover it, and the coverage exclusions list the
+  saturating arm.
+- A clear of ``CNT_REJECT`` can never meet a reject in the same cycle. A
+  reject comes only from a ``PUSH`` access, and APB4 completes the next
+  access two cycles after it at the earliest, while ``o_irq`` rises two or
+  three cycles after the ``PUSH`` completes, which puts the count in the
+  completion cycle or the one after. ``cnt_clear_reject`` checks the clears
+  on either side of the event.
+
+Open points
+-----------
+
+The interface note is silent or ambiguous on the cases below. No test
+asserts an outcome for them until the note gives one.
+
+- A push to a full queue in the same cycle as a header pops it. The note
+  does not say whether the full rule sees the queue before or after that
+  pop. The model takes the queue before the pop.
+- A framing error and an abort of the same carrier in the same cycle as a
+  header. The note does not say whether the error is still counted.
+- ``TREADY`` in the first cycle after reset. The note says a beat in that
+  cycle is accepted if the block is ready, but not whether it is.
+- The cycle in which a rejected push is counted. The note places a push's
+  effect in the cycle after its ``PUSH`` write completes, and the interrupt
+  cause in the cycle of the count, so ``o_irq`` may rise two or three cycles
+  after the completion. ``cnt_clear_reject`` accepts either and prints the
+  lag.
+- The lag of ``o_irq`` after an ``IRQ_ENABLE`` write. The note gives one
+  cycle after a status change only. ``irq_lag`` prints it.
+- A ``PUSH`` write with every ``PSTRB`` bit clear. Any write pushes, but no
+  byte of it is written. ``push_strobe`` uses partial strobes only.
+- A write to a counter with every ``PSTRB`` bit clear, for the same reason.
+- ``ABORT`` bits of carriers that are not built (bit 1 in the small build)
+  and bits above them. ``abort_strobe`` never sets them with ``PSTRB[0]``.
 
 Invariants
 ----------

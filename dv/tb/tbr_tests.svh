@@ -1906,13 +1906,19 @@ endtask
 localparam int EVENT_FRAMING = 0;
 localparam int EVENT_SAT = 1;
 localparam int EVENT_CAP = 2;
+localparam int EVENT_RANK = 3;
+localparam int EVENT_PIVOT = 4;
+localparam int EVENT_ABORT = 5;
 localparam int EVENT_WINDOW = 4000;
+localparam int ABORT_RELEASE = 24;  // sink returns, so the abort beat can leave
 
 function automatic string event_counter(int kind);
   case (kind)
     EVENT_FRAMING: return "CNT_FRAMING";
     EVENT_SAT: return "CNT_SAT";
-    default: return "CNT_CAP";
+    EVENT_CAP: return "CNT_CAP";
+    EVENT_RANK: return "CNT_RANK";
+    default: return "";
   endcase
 endfunction
 
@@ -1920,14 +1926,17 @@ function automatic int event_cause(int kind);
   case (kind)
     EVENT_FRAMING: return 1;
     EVENT_SAT: return 2;
-    default: return 4;
+    EVENT_CAP: return 4;
+    EVENT_RANK: return 3;
+    EVENT_PIVOT: return 5;
+    default: return 6;
   endcase
 endfunction
 
 task automatic carrier_event_run(input int c, input int kind, input int clear_offset,
                                  input bit clear_irq, output longint irq_cycle, output int count,
                                  output int status);
-  int counter = tb_reg_addr(event_counter(kind), c);
+  int counter = event_counter(kind) == "" ? -1 : tb_reg_addr(event_counter(kind), c);
   int cause = tb_reg_irq_bit(c, event_cause(kind));
   desc_s d = make_desc(5, 1, MAX_LAYERS, 4, 4, 1);
   longint start;
@@ -1941,6 +1950,26 @@ task automatic carrier_event_run(input int c, input int kind, input int clear_of
       tb_stim_option("sat_frac", 1.0);
       send(c, d);
     end
+    EVENT_RANK: begin
+      push_ok(c, d);
+      tb_stim_option("low_rank", 1.0);
+      send(c, d);
+    end
+    EVENT_PIVOT: begin
+      d.irc = 1;
+      push_ok(c, d);
+      tb_stim_option("sigma2_zero", 1.0);
+      send(c, d);
+    end
+    EVENT_ABORT: begin
+      // An open output packet held by the sink keeps the abort in progress
+      d = make_desc(5, 32, 2, 2, 4, 4);
+      push_ok(c, d);
+      send(c, d);
+      phase = "first output beat";
+      while (out_beats[c] == 0) tick();
+      sink_hold = 1'b1;
+    end
     default: begin
       d.cap = 1;
       push_ok(c, d);
@@ -1951,6 +1980,8 @@ task automatic carrier_event_run(input int c, input int kind, input int clear_of
   start = cycle;
   irq_cycle = -1;
   for (int k = 0; k < EVENT_WINDOW && (irq_cycle < 0 || k < clear_offset + 8); k++) begin
+    if (kind == EVENT_ABORT && k == 0) fork apb_write(tb_reg_addr("ABORT", 0), 1 << c); join_none
+    if (kind == EVENT_ABORT && k == ABORT_RELEASE) sink_hold = 1'b0;
     if (clear_offset >= 0 && cycle - start == longint'(clear_offset)) begin
       fork
         if (clear_irq) apb_write(tb_reg_addr("IRQ_STATUS", 0), cause);
@@ -1961,43 +1992,58 @@ task automatic carrier_event_run(input int c, input int kind, input int clear_of
     if (irq && irq_cycle < 0) irq_cycle = cycle - start;
   end
   drain();
-  apb_read_mask(counter, 0, count);
+  count = 0;
+  if (counter >= 0) apb_read_mask(counter, 0, count);
   apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, status);
   status = status & cause;
+endtask
+
+// The event cycle is taken from o_irq, which rises two cycles after it. The
+// clears around that cycle then check the lag and the collision rule together.
+// A cause without a counter is checked by its W1C runs alone.
+task automatic event_clear_check(input int c, input int kind);
+  string counter = event_counter(kind);
+  string name = $sformatf("carrier %0d %s", c, counter == "" ? $sformatf("cause %0d", event_cause(kind)) : counter);
+  longint irq_cycle, probe;
+  int count, events, status, event_offset;
+  carrier_event_run(c, kind, -1, 1'b0, irq_cycle, events, status);
+  if (counter == "" && (irq_cycle < 0 || status == 0)) begin
+    error($sformatf("%s: event not seen (status %08x, o_irq cycle %0d)", name, status, irq_cycle));
+    return;
+  end
+  if (counter != "" && (irq_cycle < 0 || events == 0 || events != model_counter(counter, c))) begin
+    error($sformatf("%s: event not seen (count %0d, model %0d, o_irq cycle %0d)", name, events,
+                    model_counter(counter, c), irq_cycle));
+    return;
+  end
+  event_offset = int'(irq_cycle) - 1;
+  $display("%s: %0d events counted %0d cycles after the stimulus was queued", name, events,
+           event_offset);
+
+  // A clear in the event cycle keeps the event, one cycle later it clears it
+  if (counter != "") begin
+    carrier_event_run(c, kind, event_offset - 2, 1'b0, probe, count, status);
+    if (probe != irq_cycle)
+      error($sformatf("%s: o_irq timing moved from %0d to %0d between runs", name, irq_cycle, probe));
+    if (count != events)
+      error($sformatf("%s: %0d after a clear in the event cycle, expected %0d", name, count, events));
+    carrier_event_run(c, kind, event_offset - 1, 1'b0, probe, count, status);
+    if (count != 0) error($sformatf("%s: %0d after a clear one cycle after the event", name, count));
+  end
+  carrier_event_run(c, kind, event_offset - 2, 1'b1, probe, count, status);
+  if (counter == "" && probe != irq_cycle)
+    error($sformatf("%s: o_irq timing moved from %0d to %0d between runs", name, irq_cycle, probe));
+  if (status == 0) error($sformatf("%s: IRQ_STATUS cause lost to a W1C in the event cycle", name));
+  carrier_event_run(c, kind, event_offset - 1, 1'b1, probe, count, status);
+  if (status != 0)
+    error($sformatf("%s: IRQ_STATUS cause not cleared one cycle after the event", name));
 endtask
 
 task automatic test_cnt_clear_carrier();
   re_count_check = 1'b0;
   apb_no_wait = 1'b1;
   for (int c = 0; c < CARRIERS; c++)
-    for (int kind = EVENT_FRAMING; kind <= EVENT_CAP; kind++) begin
-      string name = $sformatf("carrier %0d %s", c, event_counter(kind));
-      longint irq_cycle, probe;
-      int count, events, status, event_offset;
-      carrier_event_run(c, kind, -1, 1'b0, irq_cycle, events, status);
-      if (irq_cycle < 0 || events == 0 || events != model_counter(event_counter(kind), c)) begin
-        error($sformatf("%s: event not seen (count %0d, model %0d, o_irq cycle %0d)", name, events,
-                        model_counter(event_counter(kind), c), irq_cycle));
-        continue;
-      end
-      event_offset = int'(irq_cycle) - 1;
-      $display("%s: %0d events counted %0d cycles after the stimulus was queued", name, events,
-               event_offset);
-
-      // A clear in the event cycle keeps the event, one cycle later it clears it
-      carrier_event_run(c, kind, event_offset - 2, 1'b0, probe, count, status);
-      if (probe != irq_cycle)
-        error($sformatf("%s: o_irq timing moved from %0d to %0d between runs", name, irq_cycle, probe));
-      if (count != events)
-        error($sformatf("%s: %0d after a clear in the event cycle, expected %0d", name, count, events));
-      carrier_event_run(c, kind, event_offset - 1, 1'b0, probe, count, status);
-      if (count != 0) error($sformatf("%s: %0d after a clear one cycle after the event", name, count));
-      carrier_event_run(c, kind, event_offset - 2, 1'b1, probe, count, status);
-      if (status == 0) error($sformatf("%s: IRQ_STATUS cause lost to a W1C in the event cycle", name));
-      carrier_event_run(c, kind, event_offset - 1, 1'b1, probe, count, status);
-      if (status != 0)
-        error($sformatf("%s: IRQ_STATUS cause not cleared one cycle after the event", name));
-    end
+    for (int kind = EVENT_FRAMING; kind <= EVENT_CAP; kind++) event_clear_check(c, kind);
 endtask
 
 // IGNORED FIELDS
@@ -2028,6 +2074,464 @@ task automatic test_ignored_fields();
   for (int c = 0; c < CARRIERS; c++) begin
     apb_read_mask(tb_reg_addr("CNT_SAT", c), -1, value);
     if (value != 0) error($sformatf("carrier %0d CNT_SAT %0d with full scale in ignored samples only", c, value));
+  end
+endtask
+
+// ABORT OF BOTH CARRIERS IN ONE WRITE
+// As abort_in_flight, with one ABORT write that names both carriers. Each one
+// must end as if it had been aborted alone: a prefix of its output, at most one
+// abort beat, an empty queue and its own abort cause. Both then take new jobs.
+task automatic test_abort_both();
+  int value;
+  int pending[CARRIERS];
+  desc_s d;
+  if (CARRIERS < 2) begin
+    error("abort_both needs the two-carrier build");
+    return;
+  end
+  tb_stim_option("noise_only", 1.0);
+  set_sink(90);
+  src_enable = 1'b0;
+  for (int s = 0; s < 3; s++)
+    for (int c = 0; c < CARRIERS; c++) begin
+      d = make_desc(s, 32, MAX_LAYERS, 4, MAX_QAM_BITS, 4);
+      d.cap = 64;
+      push_ok(c, d);
+      send(c, d);
+    end
+
+  // Queued entries whose packets are never sent
+  for (int c = 0; c < CARRIERS; c++) push_ok(c, make_desc(10, 16, 1, 2, 4, 4));
+  src_enable = 1'b1;
+
+  phase = "abort point";
+  while (out_beats[0] == 0 || out_beats[CARRIERS-1] == 0) tick();
+  for (int c = 0; c < CARRIERS; c++) begin
+    pending[c] = 0;
+    foreach (expected[c][k]) if (!expected[c][k].marker) pending[c]++;
+    $display("abort at cycle %0d: carrier %0d has %0d REs in, %0d beats owed", cycle, c,
+             in_cycle[c].size(), pending[c]);
+    if (pending[c] == 0) error($sformatf("carrier %0d has nothing in flight at the abort", c));
+  end
+
+  apb_write(tb_reg_addr("ABORT", 0), 3);
+  for (int c = 0; c < CARRIERS; c++) begin
+    apb_read_mask(tb_reg_addr("QUEUE", c), -1, value);
+    if (value != 0) error($sformatf("carrier %0d QUEUE %0d after the abort", c, value));
+  end
+  value = 3;
+  for (int k = 0; k < 4000 && value[1:0] != 0; k++)
+    apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (value[1:0] != 0) error($sformatf("ABORT reads %0x after 4000 accesses", value));
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+  for (int c = 0; c < CARRIERS; c++)
+    if (!value[8*c+6]) error($sformatf("carrier %0d abort-finished cause not set", c));
+
+  // Both carriers take new jobs
+  tb_stim_option("noise_only", 0.0);
+  d = make_desc(9, 16, 1, 2, 4, 4);
+  for (int c = 0; c < CARRIERS; c++) begin
+    push_ok(c, d);
+    send(c, d);
+  end
+  drain();
+  for (int c = 0; c < CARRIERS; c++) begin
+    if (cut_beats[c] == 0) error($sformatf("the abort discarded no expected beat of carrier %0d", c));
+    if (abort_beats[c] > 1)
+      error($sformatf("carrier %0d sent %0d abort beats", c, abort_beats[c]));
+    check_last_sizes(c, '{packet_bytes_of(d)});
+  end
+endtask
+
+// ABORT DURING A CLOSE-OUT
+// Carrier 0's symbol ends early, so its missing REs are issued as erased REs
+// with TREADY low, and the abort comes 64 cycles into that stall. With the
+// sink held the close-out stops once the erased REs hold every reorder slot,
+// and with the sink running it is paced by the output. The third case closes
+// out a whole queued descriptor that a later header skips, with the sink held.
+// In the large build a carrier 1 packet waits behind the stall and must come
+// out whole. The aborted carrier must send a prefix of its output with at most
+// one abort beat, and nothing at all where the sink was held, and must then
+// take a new job. The truncation or the skip is its only framing error.
+localparam int CLOSEOUT_TRUNCATED = 0;
+localparam int CLOSEOUT_RUNNING = 1;
+localparam int CLOSEOUT_SKIPPED = 2;
+localparam int CLOSEOUT_RE = 600;
+localparam int CLOSEOUT_ABORT_AT = 64;  // TREADY-low cycles before the abort
+localparam int CLOSEOUT_RESUME = 5000;
+
+task automatic closeout_abort_case(input int how, input int symbol);
+  int other = CARRIERS - 1;
+  int framing_start[CARRIERS], framing_end[CARRIERS];
+  int value, low = 0, headers, recorded_at, res_in;
+  bit held = how != CLOSEOUT_RUNNING;
+  desc_s a = make_desc(symbol, CLOSEOUT_RE, 1, 2, 2, 4);
+  desc_s b = make_desc(symbol + 1, 16, 1, 2, 4, 4);
+  desc_s e = make_desc(symbol + 2, 16, 1, 2, 4, 4);
+  desc_s f = make_desc(symbol, 16, 2, 2, 4, 4);
+  phase = $sformatf("close-out case %0d", how);
+  for (int c = 0; c < CARRIERS; c++)
+    apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, framing_start[c]);
+  sink_hold = held;
+  set_sink(100);
+  push_ok(0, a);
+  if (how == CLOSEOUT_SKIPPED) push_ok(0, b);
+  if (other != 0) push_ok(other, f);
+  headers = hdr_seen[0];
+  res_in = in_cycle[0].size();
+  if (how == CLOSEOUT_SKIPPED) send(0, b);
+  else send(0, a, ERR_TRUNCATE, 2);
+  if (other != 0) send(other, f);
+
+  // The packet's last beat, or the skipping header, then the stall
+  if (how == CLOSEOUT_SKIPPED) while (hdr_seen[0] == headers) tick();
+  else while (in_cycle[0].size() < res_in + 4) tick();
+  for (int k = 0; k < 2000 && low < CLOSEOUT_ABORT_AT; k++) begin
+    tick();
+    low = s_tready ? 0 : low + 1;
+  end
+  if (low < CLOSEOUT_ABORT_AT) error($sformatf("case %0d: no close-out stall to abort", how));
+  recorded_at = recorded[0].size();
+  apb_write(tb_reg_addr("ABORT", 0), 1);
+
+  value = 1;
+  for (int k = 0; k < 4000 && value[0]; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (value[0]) error($sformatf("case %0d: ABORT still in progress after 4000 accesses", how));
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+  if (!value[6]) error($sformatf("case %0d: abort-finished cause not set", how));
+  apb_write(tb_reg_addr("IRQ_STATUS", 0), 32'h40);
+  sink_hold = 1'b0;
+
+  // The stall must end, far within the bound of a 600-RE close-out
+  for (int k = 0; k < CLOSEOUT_RESUME && !s_tready; k++) tick();
+  if (!s_tready)
+    error($sformatf("case %0d: TREADY still low %0d cycles after the abort finished", how,
+                    CLOSEOUT_RESUME));
+
+  push_ok(0, e);
+  send(0, e);
+  drain();
+  for (int k = recorded_at; k < recorded[0].size(); k++)
+    if (held && recorded[0][k].user[3:0] != 4'(e.symbol))
+      error($sformatf("case %0d: carrier 0 beat of symbol %0d after an abort with the sink held",
+                      how, recorded[0][k].user[3:0]));
+  if (held && abort_beats[0] != 0)
+    error($sformatf("case %0d: %0d abort beats with no output packet open", how, abort_beats[0]));
+  if (abort_beats[0] > 1) error($sformatf("case %0d: %0d abort beats", how, abort_beats[0]));
+  check_last_sizes(0, '{packet_bytes_of(e)});
+  if (other != 0) check_last_sizes(other, '{packet_bytes_of(f)});
+  for (int c = 0; c < CARRIERS; c++) begin
+    apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, framing_end[c]);
+    if (framing_end[c] - framing_start[c] != (c == 0 ? 1 : 0))
+      error($sformatf("case %0d: carrier %0d CNT_FRAMING rose by %0d", how, c,
+                      framing_end[c] - framing_start[c]));
+  end
+  abort_beats[0] = 0;
+endtask
+
+task automatic test_abort_closeout();
+  record_beats = 1'b1;
+  closeout_abort_case(CLOSEOUT_TRUNCATED, 0);
+  closeout_abort_case(CLOSEOUT_RUNNING, 3);
+  closeout_abort_case(CLOSEOUT_SKIPPED, 6);
+endtask
+
+// ABORT WRITES THAT NAME NO CARRIER
+// With output of every carrier in flight, ABORT is written with zero data,
+// with every PSTRB bit clear and with PSTRB[0] alone clear. A byte whose
+// strobe is clear is not written, so none of these may abort anything: ABORT
+// reads zero, no abort cause sets and every expected beat leaves. Writes with
+// PSTRB[0] alone set then abort exactly the carriers that their low byte names.
+task automatic strobe_abort_round(input int data, input bit [3:0] strb, input int want,
+                                  inout int symbol);
+  int value, seen[CARRIERS], cut[CARRIERS], closed[CARRIERS];
+  desc_s d = make_desc(symbol, 48, MAX_LAYERS, 4, 4, 4);
+  string what = $sformatf("ABORT write of %08x with PSTRB %04b", data, strb);
+  d.cap = 64;
+  tb_stim_option("snr_db", 5.0);
+  for (int c = 0; c < CARRIERS; c++) begin
+    push_ok(c, d);
+    send(c, d);
+    seen[c] = out_beats[c];
+    cut[c] = cut_beats[c];
+    closed[c] = abort_beats[c];
+  end
+  symbol = (symbol + 1) % 14;
+
+  phase = "output of every carrier in flight";
+  for (int c = 0; c < CARRIERS; c++) while (out_beats[c] == seen[c]) tick();
+  apb_write(tb_reg_addr("ABORT", 0), data, strb);
+  apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (want == 0 && value != 0) error($sformatf("%s: ABORT reads %08x", what, value));
+  for (int k = 0; k < 4000 && value != 0; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (value != 0) error($sformatf("%s: ABORT still reads %08x after 4000 accesses", what, value));
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+  for (int c = 0; c < CARRIERS; c++)
+    if (value[8*c+6] != want[c])
+      error($sformatf("%s: carrier %0d abort cause %0d, expected %0d", what, c, value[8*c+6],
+                      want[c]));
+  apb_write(tb_reg_addr("IRQ_STATUS", 0), 32'h4040);
+
+  // An aborted carrier needs a new job to end its expected output
+  for (int c = 0; c < CARRIERS; c++)
+    if (want[c]) begin
+      d = make_desc(symbol, 16, 1, 2, 4, 4);
+      push_ok(c, d);
+      send(c, d);
+    end
+  symbol = (symbol + 1) % 14;
+  drain();
+  for (int c = 0; c < CARRIERS; c++)
+    if (!want[c] && (cut_beats[c] != cut[c] || abort_beats[c] != closed[c]))
+      error($sformatf("%s: carrier %0d lost %0d beats and sent %0d abort beats", what, c,
+                      cut_beats[c] - cut[c], abort_beats[c] - closed[c]));
+endtask
+
+task automatic test_abort_strobe();
+  int symbol = 0;
+  set_sink(80);
+  strobe_abort_round(0, 4'hF, 0, symbol);
+  strobe_abort_round(-1, 4'h0, 0, symbol);
+  strobe_abort_round(-1, 4'hE, 0, symbol);
+  strobe_abort_round(32'hFFFF_FF01, 4'h1, 1, symbol);
+  if (CARRIERS > 1) strobe_abort_round(32'hFFFF_FF02, 4'h1, 2, symbol);
+endtask
+
+// PARTIAL WRITES OF THE STAGING REGISTERS AND PUSH
+// The staging registers are rewritten byte by byte. The bytes whose strobe is
+// clear carry values that the checks would reject, so a byte written against
+// its strobe shows up as a reject code. The testbench merges the bytes itself,
+// reads each staging register back against that merge and sends packets for
+// the merged descriptors. PUSH takes partial strobes, and any write pushes.
+localparam int DESC0_FIELDS = 32'h0FFF_FFFF;
+localparam int DESC1_FIELDS = 32'hF1F1_FF77;
+localparam int DESC2_FIELDS = 32'h0000_007F;
+
+function automatic int strobe_merge(int old, int data, bit [3:0] strb);
+  int keep = 0;
+  for (int k = 0; k < 4; k++) if (strb[k]) keep |= 'hFF << (8 * k);
+  return (old & ~keep) | (data & keep);
+endfunction
+
+task automatic staging_partial(input int c, input int index, input int data, input bit [3:0] strb,
+                               inout int staging[3]);
+  int fields[3] = '{DESC0_FIELDS, DESC1_FIELDS, DESC2_FIELDS};
+  string names[3] = '{"DESC0", "DESC1", "DESC2"};
+  int value;
+  apb_write(tb_reg_addr(names[index], c), data, strb);
+  staging[index] = strobe_merge(staging[index], data, strb);
+  for (int k = 0; k < 3; k++) begin
+    apb_read_mask(tb_reg_addr(names[k], c), -1, value);
+    if ((value & fields[k]) != (staging[k] & fields[k]))
+      error($sformatf("carrier %0d %s reads %08x after a write of %08x with PSTRB %04b, merge %08x",
+                      c, names[k], value, data, strb, staging[k] & fields[k]));
+  end
+endtask
+
+task automatic push_partial(input int c, input bit [3:0] strb, input int want_code,
+                            input int want_queued);
+  int status, queued;
+  apb_write(tb_reg_addr("PUSH", c), 0, strb);
+  apb_read_mask(tb_reg_addr("PUSH_STATUS", c), -1, status);
+  apb_read_mask(tb_reg_addr("QUEUE", c), -1, queued);
+  if (status != want_code || queued != want_queued)
+    error($sformatf("carrier %0d PUSH with PSTRB %04b: code %0d and QUEUE %0d, expected %0d and %0d",
+                    c, strb, status, queued, want_code, want_queued));
+endtask
+
+task automatic test_push_strobe();
+  for (int c = 0; c < CARRIERS; c++) begin
+    desc_s d = make_desc(2, 24, 1, 2, 4, 4);
+    desc_s first, second;
+    int staging[3];
+    staging_write(c, d);
+    staging[0] = tb_reg_desc0(d.symbol, d.first_sc, d.num_re);
+    staging[1] = tb_reg_desc1(d.layers, d.rx, d.qam, d.group, d.list, d.llr_shift, d.irc);
+    staging[2] = tb_reg_desc2(d.cap);
+
+    // num_re low byte to 48, symbol 15 and num_re 0xF30 left out
+    staging_partial(c, 0, tb_reg_desc0(15, 4000, 'hF30), 4'b0100, staging);
+    // qam 6 and group 4 in byte 1, out-of-range layers, rx and list left out
+    staging_partial(c, 1, tb_reg_desc1(7, 7, 6, 4, 31, 7, 1), 4'b0010, staging);
+    // cap 3, other bytes all ones
+    staging_partial(c, 2, 32'hFFFF_FF03, 4'b0001, staging);
+    push_partial(c, 4'b1000, 0, 1);
+    first = d;
+    first.num_re = 48;
+    first.qam = 6;
+    first.cap = 3;
+
+    // num_re 50 breaks the group rule, then 52 and symbol 3 in two bytes
+    staging_partial(c, 0, tb_reg_desc0(0, 0, 'hF32), 4'b0100, staging);
+    push_partial(c, 4'b0001, 10, 1);
+    staging_partial(c, 0, tb_reg_desc0(3, 0, 'hF34), 4'b0101, staging);
+    push_partial(c, 4'b0110, 0, 2);
+    second = first;
+    second.symbol = 3;
+    second.num_re = 52;
+
+    send(c, first);
+    send(c, second);
+    drain();
+    check_last_sizes(c, '{packet_bytes_of(first), packet_bytes_of(second)});
+  end
+endtask
+
+// CNT_RANK CLEARED IN THE CYCLE OF ITS EVENT
+// As cnt_clear_carrier for a group whose channel has rank one, so a layer is
+// rank flagged and CNT_RANK counts the group at its first RE.
+task automatic test_cnt_clear_rank();
+  re_count_check = 1'b0;
+  apb_no_wait = 1'b1;
+  for (int c = 0; c < CARRIERS; c++) event_clear_check(c, EVENT_RANK);
+endtask
+
+// CNT_REJECT AND THE REJECT CAUSE AROUND A REJECTED PUSH
+// Each run starts from reset and pushes a descriptor with symbol 14, with a
+// clear of CNT_REJECT or a W1C of the cause before the PUSH or a set number
+// of idle cycles after it. The event cycle is taken from o_irq, two cycles
+// before it rises. A clear completing up to that cycle must keep the count or
+// the cause, and a later one must remove it.
+localparam int REJECT_CLEAR_NONE = 0;
+localparam int REJECT_CLEAR_COUNTER = 1;
+localparam int REJECT_CLEAR_CAUSE = 2;
+
+task automatic reject_run(input int c, input int clear, input int gap, output longint push_done,
+                          output longint clear_done, output longint irq_first, output int count,
+                          output int status);
+  int cause = tb_reg_irq_bit(c, 0);
+  int target = clear == REJECT_CLEAR_CAUSE ? tb_reg_addr("IRQ_STATUS", 0) :
+      tb_reg_addr("CNT_REJECT", c);
+  int target_data = clear == REJECT_CLEAR_CAUSE ? cause : 0;
+  longint rise = -1;
+  reset_dut(4);
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), cause);
+  staging_write(c, make_desc(14, 16, 1, 2, 4, 4));
+  clear_done = -1;
+  fork
+    for (int k = 0; k < 64 && rise < 0; k++) begin
+      tick();
+      if (irq) rise = cycle + 1;
+    end
+  join_none
+  if (clear != REJECT_CLEAR_NONE && gap < 0) begin
+    apb_write(target, target_data);
+    clear_done = cycle;
+  end
+  apb_write(tb_reg_addr("PUSH", c), 1);
+  push_done = cycle;
+  if (clear != REJECT_CLEAR_NONE && gap >= 0) begin
+    wait_cycles(gap);
+    apb_write(target, target_data);
+    clear_done = cycle;
+  end
+  wait_cycles(64);
+  irq_first = rise;
+  apb_read_mask(tb_reg_addr("CNT_REJECT", c), 0, count);
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, status);
+  status &= cause;
+endtask
+
+task automatic test_cnt_clear_reject();
+  apb_no_wait = 1'b1;
+  for (int c = 0; c < CARRIERS; c++) begin
+    longint push_done, clear_done, irq_first, event_at, lag;
+    int count, status;
+    reject_run(c, REJECT_CLEAR_NONE, 0, push_done, clear_done, irq_first, count, status);
+    lag = irq_first - push_done;
+    event_at = irq_first - 2;
+    $display("carrier %0d: rejected PUSH completed in cycle %0d, o_irq rose %0d cycles later", c,
+             push_done, lag);
+    if (irq_first < 0 || count != 1 || status == 0) begin
+      error($sformatf("carrier %0d reject not seen (CNT_REJECT %0d, cause %0d, o_irq lag %0d)", c,
+                      count, status != 0, lag));
+      continue;
+    end
+    if (lag != 2 && lag != 3)
+      error($sformatf("carrier %0d o_irq rose %0d cycles after the rejected PUSH completed", c, lag));
+
+    for (int clear = REJECT_CLEAR_COUNTER; clear <= REJECT_CLEAR_CAUSE; clear++)
+      for (int gap = -1; gap <= 2; gap++) begin
+        longint probe;
+        bit keep;
+        string what = clear == REJECT_CLEAR_CAUSE ? "cause 0" : "CNT_REJECT";
+        reject_run(c, clear, gap, push_done, clear_done, probe, count, status);
+        keep = clear_done <= event_at;
+        if (clear == REJECT_CLEAR_COUNTER && count != (keep ? 1 : 0))
+          error($sformatf("carrier %0d CNT_REJECT %0d after a clear %0d cycles after the event",
+                          c, count, clear_done - event_at));
+        if (clear == REJECT_CLEAR_CAUSE && (status != 0) != keep)
+          error($sformatf("carrier %0d cause 0 is %0d after a W1C %0d cycles after the event", c,
+                          status != 0, clear_done - event_at));
+        if (clear == REJECT_CLEAR_COUNTER && probe != irq_first)
+          error($sformatf("carrier %0d o_irq rose in cycle %0d, %0d without the clear", c, probe,
+                          irq_first));
+        $display("carrier %0d %s cleared %0d cycles after the event: %s", c, what,
+                 clear_done - event_at, keep ? "kept" : "removed");
+      end
+  end
+endtask
+
+// O_IRQ LAG
+// o_irq follows IRQ_STATUS by one cycle. After a W1C that completes in cycle
+// W the cause is clear from W + 1, so o_irq is still high in W + 1 and low in
+// W + 2. The rising lag is checked for the pivot and abort causes, which have
+// no counter, by W1C writes around the event cycle, as cnt_clear_carrier does
+// for the counted causes. The lag after an IRQ_ENABLE write is printed only.
+task automatic irq_fall_check(input int c);
+  int cause = tb_reg_irq_bit(c, 0);
+  int value;
+  bit in_next, in_second;
+  reset_dut(4);
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), cause);
+  staging_write(c, make_desc(14, 16, 1, 2, 4, 4));
+  apb_write(tb_reg_addr("PUSH", c), 1);
+  wait_cycles(8);
+  if (!irq) error($sformatf("carrier %0d o_irq low with the reject cause set and enabled", c));
+  apb_write(tb_reg_addr("IRQ_STATUS", 0), cause);
+  in_next = irq;
+  tick();
+  in_second = irq;
+  if (!in_next || in_second)
+    error($sformatf("carrier %0d o_irq %0d and %0d in the two cycles after the W1C, expected 1 and 0",
+                    c, in_next, in_second));
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+  if ((value & cause) != 0) error($sformatf("carrier %0d cause 0 set after its W1C", c));
+endtask
+
+task automatic irq_enable_lag(input int c);
+  int cause = tb_reg_irq_bit(c, 0);
+  int rise = -1, fall = -1;
+  reset_dut(4);
+  staging_write(c, make_desc(14, 16, 1, 2, 4, 4));
+  apb_write(tb_reg_addr("PUSH", c), 1);
+  wait_cycles(8);
+  if (irq) error($sformatf("carrier %0d o_irq high with every cause disabled", c));
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), cause);
+  for (int k = 1; k <= 4 && rise < 0; k++) begin
+    if (irq) rise = k;
+    tick();
+  end
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), 0);
+  for (int k = 1; k <= 4 && fall < 0; k++) begin
+    if (!irq) fall = k;
+    tick();
+  end
+  $display("carrier %0d: o_irq rose %0d and fell %0d cycles after the IRQ_ENABLE write", c, rise,
+           fall);
+  if (rise < 0 || fall < 0)
+    error($sformatf("carrier %0d o_irq did not follow IRQ_ENABLE within 4 cycles (%0d, %0d)", c,
+                    rise, fall));
+endtask
+
+task automatic test_irq_lag();
+  re_count_check = 1'b0;
+  apb_no_wait = 1'b1;
+  for (int c = 0; c < CARRIERS; c++) begin
+    irq_fall_check(c);
+    irq_enable_lag(c);
+    event_clear_check(c, EVENT_PIVOT);
+    event_clear_check(c, EVENT_ABORT);
   end
 endtask
 
@@ -2089,6 +2593,13 @@ task automatic run_test(input string name);
     "reset_state": test_reset_state();
     "cnt_clear_carrier": test_cnt_clear_carrier();
     "ignored_fields": test_ignored_fields();
+    "abort_both": test_abort_both();
+    "abort_closeout": test_abort_closeout();
+    "abort_strobe": test_abort_strobe();
+    "push_strobe": test_push_strobe();
+    "cnt_clear_rank": test_cnt_clear_rank();
+    "cnt_clear_reject": test_cnt_clear_reject();
+    "irq_lag": test_irq_lag();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

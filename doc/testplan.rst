@@ -274,10 +274,11 @@ logs, for example ``abort.large``.
        beat discarded. Both then take a new job
    * - ``abort_closeout``
      - both
-     - An abort of carrier 0 64 cycles into the ``TREADY``-low stretch of a
-       close-out (interface note, Input stall after a close-out, and Abort).
-       Three cases: a symbol truncated after 4 of 600 REs with the sink held,
-       the same with the sink running, and a queued 600-RE descriptor closed
+     - An abort of carrier 0 at least 64 cycles into the ``TREADY``-low
+       stretch of a close-out (interface note, Input stall after a close-out,
+       and Abort). Three cases: a symbol truncated after 4 of 600 REs with the
+       sink held, the same with the sink running and the abort after the
+       symbol's first output beat, and a queued 600-RE descriptor closed
        out whole by a header that skips it, with the sink held. In the large
        build a carrier 1 packet waits behind the stall and must come out
        whole. The abort must finish with the sink still held when no output
@@ -306,7 +307,8 @@ logs, for example ``abort.large``.
    * - ``cnt_clear_rank``
      - both
      - As ``cnt_clear_carrier`` for ``CNT_RANK`` and cause 3 of every
-       carrier, on one RE whose channel has rank one
+       carrier, on one RE whose channel is zero past the first layer, so
+       the other layers are rank flagged
    * - ``cnt_clear_reject``
      - both
      - A push with symbol 14, with a clear of ``CNT_REJECT`` or a W1C of
@@ -524,10 +526,10 @@ Some rules cannot be reached at the ports, and we test them elsewhere:
   saturating arm.
 - A clear of ``CNT_REJECT`` can never meet a reject in the same cycle. A
   reject comes only from a ``PUSH`` access, and APB4 completes the next
-  access two cycles after it at the earliest, while ``o_irq`` rises two or
-  three cycles after the ``PUSH`` completes, which puts the count in the
-  completion cycle or the one after. ``cnt_clear_reject`` checks the clears
-  on either side of the event.
+  access two cycles after it at the earliest. ``o_irq`` rose two cycles
+  after the ``PUSH`` completed in ``cnt_clear_reject``, which puts the count
+  in the completion cycle itself. The test checks the clears on either side
+  of the event.
 
 Open points
 -----------
@@ -546,9 +548,10 @@ asserts an outcome for them until the note gives one.
   effect in the cycle after its ``PUSH`` write completes, and the interrupt
   cause in the cycle of the count, so ``o_irq`` may rise two or three cycles
   after the completion. ``cnt_clear_reject`` accepts either and prints the
-  lag.
+  lag, which was two in both builds.
 - The lag of ``o_irq`` after an ``IRQ_ENABLE`` write. The note gives one
-  cycle after a status change only. ``irq_lag`` prints it.
+  cycle after a status change only. ``irq_lag`` prints it, and it was two
+  cycles from the write's completion both ways, as for a W1C.
 - A ``PUSH`` write with every ``PSTRB`` bit clear. Any write pushes, but no
   byte of it is written. ``push_strobe`` uses partial strobes only.
 - A write to a counter with every ``PSTRB`` bit clear, for the same reason.
@@ -885,3 +888,97 @@ cycles in the large build and 339 and 323.0 cycles in the small build, with
 
 The 57 short tests passed in a run of ``make test-top`` made after the
 close-out check was added, in 15 minutes.
+
+The short list now holds 80 runs. The 13 runs added since, of ``abort_both``,
+``abort_closeout``, ``abort_strobe``, ``push_strobe``, ``cnt_clear_rank``,
+``cnt_clear_reject`` and ``irq_lag``, have not yet run as part of a whole
+``make test-top``. We ran them alone, through ``dv/tb/run_tests.sh`` on a
+list of those lines and one by one on the testbenches of ``make tb-small
+COVERAGE=0`` and ``make tb-large COVERAGE=0``, so without coverage, which
+adds about half to the run time. CPU times are user seconds of one run on
+the loaded shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 14 12 12
+
+   * - Test
+     - Build
+     - Result
+     - Cycles
+     - CPU (s)
+   * - ``abort_both``
+     - large
+     - pass
+     - 1,703
+     - 6
+   * - ``abort_closeout``
+     - large
+     - fail, known
+     - 10,903
+     - 43
+   * - ``abort_closeout``
+     - small
+     - fail, known
+     - 10,085
+     - 10
+   * - ``abort_strobe``
+     - large
+     - pass
+     - 5,115
+     - 22
+   * - ``abort_strobe``
+     - small
+     - pass
+     - 2,611
+     - 2
+   * - ``push_strobe``
+     - large
+     - pass
+     - 1,925
+     - 8
+   * - ``push_strobe``
+     - small
+     - pass
+     - 950
+     - 1
+   * - ``cnt_clear_rank``
+     - large
+     - pass
+     - 6,565
+     - 26
+   * - ``cnt_clear_rank``
+     - small
+     - pass
+     - 2,319
+     - 2
+   * - ``cnt_clear_reject``
+     - large
+     - pass
+     - 2,085
+     - 9
+   * - ``cnt_clear_reject``
+     - small
+     - pass
+     - 1,184
+     - 1
+   * - ``irq_lag``
+     - large
+     - pass
+     - 7,949
+     - 32
+   * - ``irq_lag``
+     - small
+     - pass
+     - 2,964
+     - 3
+
+``abort_closeout`` fails in its third case on both builds, and the first
+two cases pass. An abort that arrives 64 cycles into the close-out of a
+600-RE descriptor skipped by a later header, with the sink held and no
+output packet of carrier 0 open, still reads 1 in ``ABORT`` after 4,000
+accesses. Once the sink returns, one full beat of erased REs of the
+skipped descriptor leaves, and an abort beat closes its packet. The interface note's Abort
+section requires those REs to be discarded and the abort to finish without
+the sink. The run also leaves cause 6 set after the test had cleared it,
+because the abort finishes only after the sink returns.

@@ -67,7 +67,7 @@ static struct {
   double snr_db;
   double sat_frac;   /* REs forced to full scale */
   double rank2_frac; /* groups with a rank-2 channel */
-  int low_rank;      /* rank of every group's channel when below layers, 0 for full rank */
+  int low_rank;      /* layers from this one up get a zero channel column, 0 for none */
   int sigma2_zero;
   int noise_only;    /* received samples carry no signal */
   int boundary;      /* identity channel, points on decision boundaries */
@@ -148,19 +148,8 @@ static void make_group(stim_group *g, int layers, int rx, int rank2) {
     for (int r = 0; r < rx; r++)
       for (int l = 0; l < layers; l++) g->h_re[r][l] = (r == l) ? 1.0 : 0.0;
   } else if (opt.low_rank > 0 && opt.low_rank < layers) {
-    double a_re[STIM_RX][STIM_LAYERS], a_im[STIM_RX][STIM_LAYERS];
-    double b_re[STIM_LAYERS][STIM_LAYERS], b_im[STIM_LAYERS][STIM_LAYERS];
-    double scale = sqrt(1.0 / opt.low_rank);
     for (int r = 0; r < rx; r++)
-      for (int k = 0; k < opt.low_rank; k++) rng_cn(&a_re[r][k], &a_im[r][k]);
-    for (int k = 0; k < opt.low_rank; k++)
-      for (int l = 0; l < layers; l++) rng_cn(&b_re[k][l], &b_im[k][l]);
-    for (int r = 0; r < rx; r++)
-      for (int l = 0; l < layers; l++)
-        for (int k = 0; k < opt.low_rank; k++) {
-          g->h_re[r][l] += (a_re[r][k] * b_re[k][l] - a_im[r][k] * b_im[k][l]) * scale;
-          g->h_im[r][l] += (a_re[r][k] * b_im[k][l] + a_im[r][k] * b_re[k][l]) * scale;
-        }
+      for (int l = 0; l < opt.low_rank; l++) rng_cn(&g->h_re[r][l], &g->h_im[r][l]);
   } else if (rank2) {
     double a_re[STIM_RX][2], a_im[STIM_RX][2], b_re[2][STIM_LAYERS], b_im[2][STIM_LAYERS];
     for (int r = 0; r < rx; r++)

@@ -2017,8 +2017,11 @@ task automatic event_clear_check(input int c, input int kind);
     return;
   end
   event_offset = int'(irq_cycle) - 1;
-  $display("%s: %0d events counted %0d cycles after the stimulus was queued", name, events,
-           event_offset);
+  if (counter == "")
+    $display("%s: set %0d cycles after the stimulus was queued", name, event_offset);
+  else
+    $display("%s: %0d events counted %0d cycles after the stimulus was queued", name, events,
+             event_offset);
 
   // A clear in the event cycle keeps the event, one cycle later it clears it
   if (counter != "") begin
@@ -2145,9 +2148,10 @@ endtask
 
 // ABORT DURING A CLOSE-OUT
 // Carrier 0's symbol ends early, so its missing REs are issued as erased REs
-// with TREADY low, and the abort comes 64 cycles into that stall. With the
-// sink held the close-out stops once the erased REs hold every reorder slot,
-// and with the sink running it is paced by the output. The third case closes
+// with TREADY low, and the abort comes at least 64 cycles into that stall.
+// With the sink held the close-out stops once the erased REs hold every
+// reorder slot. With the sink running it is paced by the output, and the abort
+// waits for the first beat of the symbol, so the packet is open. The third case closes
 // out a whole queued descriptor that a later header skips, with the sink held.
 // In the large build a carrier 1 packet waits behind the stall and must come
 // out whole. The aborted carrier must send a prefix of its output with at most
@@ -2163,7 +2167,7 @@ localparam int CLOSEOUT_RESUME = 5000;
 task automatic closeout_abort_case(input int how, input int symbol);
   int other = CARRIERS - 1;
   int framing_start[CARRIERS], framing_end[CARRIERS];
-  int value, low = 0, headers, recorded_at, res_in;
+  int value, low = 0, headers, recorded_at, res_in, beats_in;
   bit held = how != CLOSEOUT_RUNNING;
   desc_s a = make_desc(symbol, CLOSEOUT_RE, 1, 2, 2, 4);
   desc_s b = make_desc(symbol + 1, 16, 1, 2, 4, 4);
@@ -2179,6 +2183,7 @@ task automatic closeout_abort_case(input int how, input int symbol);
   if (other != 0) push_ok(other, f);
   headers = hdr_seen[0];
   res_in = in_cycle[0].size();
+  beats_in = out_beats[0];
   if (how == CLOSEOUT_SKIPPED) send(0, b);
   else send(0, a, ERR_TRUNCATE, 2);
   if (other != 0) send(other, f);
@@ -2186,11 +2191,16 @@ task automatic closeout_abort_case(input int how, input int symbol);
   // The packet's last beat, or the skipping header, then the stall
   if (how == CLOSEOUT_SKIPPED) while (hdr_seen[0] == headers) tick();
   else while (in_cycle[0].size() < res_in + 4) tick();
-  for (int k = 0; k < 2000 && low < CLOSEOUT_ABORT_AT; k++) begin
+  for (int k = 0; k < 2000 && (low < CLOSEOUT_ABORT_AT || !held && out_beats[0] == beats_in); k++)
+  begin
     tick();
     low = s_tready ? 0 : low + 1;
   end
-  if (low < CLOSEOUT_ABORT_AT) error($sformatf("case %0d: no close-out stall to abort", how));
+  if (low < CLOSEOUT_ABORT_AT || !held && out_beats[0] == beats_in)
+    error($sformatf("case %0d: no close-out stall to abort (TREADY low %0d cycles, %0d beats out)",
+                    how, low, out_beats[0] - beats_in));
+  $display("case %0d: abort %0d cycles into the stall with %0d beats of carrier 0 out", how, low,
+           out_beats[0] - beats_in);
   recorded_at = recorded[0].size();
   apb_write(tb_reg_addr("ABORT", 0), 1);
 
@@ -2439,7 +2449,7 @@ task automatic test_cnt_clear_reject();
     int count, status;
     reject_run(c, REJECT_CLEAR_NONE, 0, push_done, clear_done, irq_first, count, status);
     lag = irq_first - push_done;
-    event_at = irq_first - 2;
+    event_at = lag - 2;  // from the PUSH completion, as every cycle below
     $display("carrier %0d: rejected PUSH completed in cycle %0d, o_irq rose %0d cycles later", c,
              push_done, lag);
     if (irq_first < 0 || count != 1 || status == 0) begin
@@ -2456,6 +2466,7 @@ task automatic test_cnt_clear_reject();
         bit keep;
         string what = clear == REJECT_CLEAR_CAUSE ? "cause 0" : "CNT_REJECT";
         reject_run(c, clear, gap, push_done, clear_done, probe, count, status);
+        clear_done -= push_done;
         keep = clear_done <= event_at;
         if (clear == REJECT_CLEAR_COUNTER && count != (keep ? 1 : 0))
           error($sformatf("carrier %0d CNT_REJECT %0d after a clear %0d cycles after the event",
@@ -2463,9 +2474,9 @@ task automatic test_cnt_clear_reject();
         if (clear == REJECT_CLEAR_CAUSE && (status != 0) != keep)
           error($sformatf("carrier %0d cause 0 is %0d after a W1C %0d cycles after the event", c,
                           status != 0, clear_done - event_at));
-        if (clear == REJECT_CLEAR_COUNTER && probe != irq_first)
-          error($sformatf("carrier %0d o_irq rose in cycle %0d, %0d without the clear", c, probe,
-                          irq_first));
+        if (clear == REJECT_CLEAR_COUNTER && probe - push_done != lag)
+          error($sformatf("carrier %0d o_irq rose %0d cycles after the PUSH, %0d without the clear",
+                          c, probe - push_done, lag));
         $display("carrier %0d %s cleared %0d cycles after the event: %s", c, what,
                  clear_done - event_at, keep ? "kept" : "removed");
       end

@@ -518,8 +518,10 @@ Limits of the top-level tests
 Some rules cannot be reached at the ports, and we test them elsewhere:
 
 - Counter saturation at 0xFFFF_FFFF needs 2^32 events. At one event a
-  cycle that is 4.3 billion cycles, or days of simulation, and the interface
-  note gives no way to preset a counter, since a write only clears it. No
+  cycle that is 4.3 billion cycles, and the top-level testbenches run about
+  1,000 cycles a second (small build) and 250 (large build), so months of
+  simulation. The interface note gives no way to preset a counter, since a
+  write only clears it. No
   top-level test reaches it. The tbr_cmd proofs of ``make formal``
   (``a_cnt_step``, ``a_cnt_hold``, ``a_cnt_clear``) and the SVA bench of
   ``make test-formal-sva`` cover it, and the coverage exclusions list the
@@ -982,3 +984,7 @@ skipped descriptor leaves, and an abort beat closes its packet. The interface no
 section requires those REs to be discarded and the abort to finish without
 the sink. The run also leaves cause 6 set after the test had cleared it,
 because the abort finishes only after the sink returns.
+
+The checks of ``cnt_clear_carrier`` now sit in a task that ``cnt_clear_rank``
+and ``irq_lag`` share. ``cnt_clear_carrier`` passed on both builds after
+that change, in 4 CPU seconds on the small build and 59 on the large one.

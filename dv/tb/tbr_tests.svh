@@ -1900,9 +1900,10 @@ task automatic test_reset_state();
 endtask
 
 // PER-CARRIER COUNTER CLEAR AND IRQ W1C IN THE CYCLE OF AN EVENT
-// As cnt_clear, for a framing error, a saturated RE and a search that hits its
-// cap. Each run starts from reset with the same stimulus, so the event comes
-// in the same cycle, found from o_irq with only its cause enabled.
+// As cnt_clear, for a framing error, a saturated RE, a search that hits its
+// cap and a rank-flagged group, and for the pivot and abort causes, which have
+// no counter. Each run starts from reset with the same stimulus, so the event
+// comes in the same cycle, found from o_irq with only its cause enabled.
 localparam int EVENT_FRAMING = 0;
 localparam int EVENT_SAT = 1;
 localparam int EVENT_CAP = 2;

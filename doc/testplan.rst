@@ -891,14 +891,16 @@ cycles in the large build and 339 and 323.0 cycles in the small build, with
 The 57 short tests passed in a run of ``make test-top`` made after the
 close-out check was added, in 15 minutes.
 
-The short list now holds 80 runs. The 13 runs added since, of ``abort_both``,
-``abort_closeout``, ``abort_strobe``, ``push_strobe``, ``cnt_clear_rank``,
-``cnt_clear_reject`` and ``irq_lag``, have not yet run as part of a whole
-``make test-top``. We ran them alone, through ``dv/tb/run_tests.sh`` on a
-list of those lines and one by one on the testbenches of ``make tb-small
-COVERAGE=0`` and ``make tb-large COVERAGE=0``, so without coverage, which
-adds about half to the run time. CPU times are user seconds of one run on
-the loaded shared machine.
+The short list now holds 80 runs. The 13 runs added since are those of
+``abort_both``, ``abort_closeout``, ``abort_strobe``, ``push_strobe``,
+``cnt_clear_rank``, ``cnt_clear_reject`` and ``irq_lag``. We ran the whole
+list with ``dv/tb/run_tests.sh``, the script behind ``make test-top``, two
+tests at a time, on the testbenches of ``make tb-small COVERAGE=0`` and
+``make tb-large COVERAGE=0``. Without coverage a run takes about a third
+less time than in ``make test-top``. The list gave 78 passed, 0 failed and
+the 2 known ``abort_closeout`` failures, in 29 minutes and 1,131 CPU seconds
+on the loaded shared machine. The table gives one run of each new test alone
+on the same testbenches, with its user CPU seconds.
 
 .. list-table::
    :header-rows: 1

@@ -67,6 +67,7 @@ static struct {
   double snr_db;
   double sat_frac;   /* REs forced to full scale */
   double rank2_frac; /* groups with a rank-2 channel */
+  int low_rank;      /* layers from this one up get a zero channel column, 0 for none */
   int sigma2_zero;
   int noise_only;    /* received samples carry no signal */
   int boundary;      /* identity channel, points on decision boundaries */
@@ -146,6 +147,9 @@ static void make_group(stim_group *g, int layers, int rx, int rank2) {
   if (opt.boundary) {
     for (int r = 0; r < rx; r++)
       for (int l = 0; l < layers; l++) g->h_re[r][l] = (r == l) ? 1.0 : 0.0;
+  } else if (opt.low_rank > 0 && opt.low_rank < layers) {
+    for (int r = 0; r < rx; r++)
+      for (int l = 0; l < opt.low_rank; l++) rng_cn(&g->h_re[r][l], &g->h_im[r][l]);
   } else if (rank2) {
     double a_re[STIM_RX][2], a_im[STIM_RX][2], b_re[2][STIM_LAYERS], b_im[2][STIM_LAYERS];
     for (int r = 0; r < rx; r++)
@@ -401,6 +405,7 @@ void tb_stim_option(const char *name, double value) {
   else if (!strcmp(name, "zero_pivot")) opt.zero_pivot = value < 0.0 ? 0 : (int)value + 1;
   else if (!strcmp(name, "noise_from")) opt.noise_from = (int)value;
   else if (!strcmp(name, "junk")) opt.junk = value != 0.0;
+  else if (!strcmp(name, "low_rank")) opt.low_rank = (int)value;
   else abort();
 }
 

@@ -222,6 +222,9 @@ GATE_SMOKE_DIR = $(BUILD)/gate-smoke/$(UNIT)
 GATE_SMOKE_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) syn/tbr_gate_flops.sv
 GATE_DEFINE = TBR_GATE_$(shell echo $(UNIT) | tr a-z A-Z)
 
+# The log is line buffered, so a run stopped by TEST_TIMEOUT still shows what
+# it printed.
+
 gate-smoke: gate-netlist $(BUILD)/tb/libtbc.a
 	@mkdir -p $(GATE_SMOKE_DIR)
 	grep -vx rtl/$(UNIT).sv rtl/tbr_small.f > $(GATE_SMOKE_DIR)/files.f
@@ -231,7 +234,7 @@ gate-smoke: gate-netlist $(BUILD)/tb/libtbc.a
 	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_NETLIST) syn/tbr_fakeregfile.v $(GATE_SMOKE_CELLS) \
 	  -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv -o Vtbr_tb > $(GATE_SMOKE_DIR)/build.log 2>&1 || \
 	  { grep -m20 '%Error' $(GATE_SMOKE_DIR)/build.log; tail -5 $(GATE_SMOKE_DIR)/build.log; exit 1; }
-	timeout $(TEST_TIMEOUT) $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$(GATE_TEST) +verilator+rand+reset+2 \
+	timeout $(TEST_TIMEOUT) stdbuf -oL -eL $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$(GATE_TEST) +verilator+rand+reset+2 \
 	  > $(GATE_SMOKE_DIR)/$(GATE_TEST).log 2>&1 || true
 	@grep -m5 "^TEST \|^ERROR\|%Error" $(GATE_SMOKE_DIR)/$(GATE_TEST).log || \
 	  echo "no verdict in $(GATE_SMOKE_DIR)/$(GATE_TEST).log"

@@ -663,8 +663,10 @@ tbr_egr   LLR ready, abort done, slot returns, event counts, TVALID             
 ========  =============================================================================  =======
 
 With ``GATE_ARGS=+no_reset`` the testbench never asserts reset, so the check
-must fail. We ran that case once on every unit that passes, and each run
-failed with control outputs unknown in every cycle.
+must fail. On the current RTL we ran ``make gate-check UNIT=<unit>
+SYN_CORES=2`` on each whole unit in the table, each followed by the same
+target with ``GATE_ARGS=+no_reset``. Every check passed, and every run
+without reset failed with control outputs unknown in all 64 cycles.
 
 The check of tbr_irc has not run. Its netlist holds 1,084,235 cells, and
 Icarus stopped with an allocation failure after 55 seconds of compilation
@@ -686,8 +688,14 @@ random initial state and assertions on but without coverage. The netlist
 keeps the RTL's port names as flat vectors of the same widths, so the top's
 by-name connections bind, and Verilator reports no width or pin warning on
 them. The netlist's inner modules carry their instance path in their names
-and never clash with RTL modules. Verilator 5.052 runs the sequential UDPs of
-the cell models as they are.
+and never clash with RTL modules.
+
+The platform's sequential cells are replaced here by our own flop models
+(``syn/tbr_gate_flops.sv``), which update Q with a nonblocking assignment.
+Verilator 5.052 turns each flop UDP of the platform's models into a clocked
+block with a blocking update, so a flop whose D is another flop's Q could take
+the new value at the same edge. The reset check in Icarus keeps the
+platform's models.
 
 The testbench reads one net inside each engine (``result_wait``) for a
 figure that no check uses. With the engine's netlist in place
@@ -704,10 +712,10 @@ jobs, so the build times are only a guide):
 ========  =======================  =============  =============================================
 Unit      Cells                    Build (min)    Result
 ========  =======================  =============  =============================================
-tbr_cmd   4,946                    4.5            pass, 739 cycles
-tbr_ing   28,293                   10.2           pass, 739 cycles
-tbr_egr   7,271 and 3 macros       6.8            pass, 739 cycles
-tbr_disp  13,698 and 3 macros      9.2            pass, 739 cycles
+tbr_cmd   4,946                    6.4            pass, 736 cycles
+tbr_ing   28,293                   7.0            pass, 736 cycles
+tbr_egr   7,271 and 3 macros       6.7            pass, 736 cycles
+tbr_disp  13,698 and 3 macros      6.5            pass, 736 cycles
 tbr_llr   60,006                   18.6           pass, 739 cycles
 tbr_rot   76,755 and 8 macros      29.8           fail, ``a_sc_order`` of tbr_disp at cycle 280
 tbr_srch  94,471 per engine        41.5           not finished, see below

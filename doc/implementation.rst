@@ -716,7 +716,7 @@ tbr_cmd   4,946                    6.4            pass, 736 cycles
 tbr_ing   28,293                   7.0            pass, 736 cycles
 tbr_egr   7,271 and 3 macros       6.7            pass, 736 cycles
 tbr_disp  13,698 and 3 macros      6.5            pass, 736 cycles
-tbr_llr   60,006                   18.6           pass, 739 cycles
+tbr_llr   66,579                   10.6           pass, 736 cycles
 tbr_rot   76,755 and 8 macros      29.8           fail, ``a_sc_order`` of tbr_disp at cycle 280
 tbr_srch  94,471 per engine        41.5           not finished, see below
 tbr_irc   1,084,235 and 18 macros                 not run

@@ -703,8 +703,8 @@ figure that no check uses. With the engine's netlist in place
 
 We swap one unit at a time because the whole small-build netlist is out of
 reach here. tbr_irc alone maps to 1,084,235 cells in the small build, and
-Verilator took 30 minutes to build the testbench around the 76,755 cells of
-tbr_rot.
+Verilator took 18 minutes and 1.9 GB to build the testbench around the 88,232
+cells of tbr_rot.
 
 Measured with ``make gate-smoke`` (``JOBS=2``, on a machine shared with other
 jobs, so the build times are only a guide):
@@ -717,61 +717,24 @@ tbr_ing   28,293                   7.0            pass, 736 cycles
 tbr_egr   7,271 and 3 macros       6.7            pass, 736 cycles
 tbr_disp  13,698 and 3 macros      6.5            pass, 736 cycles
 tbr_llr   66,579                   10.6           pass, 736 cycles
-tbr_rot   76,755 and 8 macros      29.8           fail, ``a_sc_order`` of tbr_disp at cycle 280
+tbr_rot   88,232 and 8 macros      18.2           pass, 736 cycles
 tbr_srch  94,471 per engine        41.5           not finished, see below
 tbr_irc   1,084,235 and 18 macros                 not run
 tbr_qr                                            not run
 ========  =======================  =============  =============================================
 
-Every passing run takes 739 cycles, as the RTL build of the same testbench
-does (``make tb-small COVERAGE=0``, then ``+TEST=smoke``). The testbench
-compares every output beat with the model's and checks the counters and the
-interrupt at the end.
+Every passing run takes 736 cycles. The ``smoke`` test sends 16 REs on one
+carrier, and the testbench compares every output beat with the model's and
+checks the counters and the interrupt at the end.
 
-The tbr_rot run fails the same way under every initial state we tried (all
-zeros, all ones, and random under three seeds). An RE reaches tbr_disp out
-of subcarrier order at cycle 280, and the ``a_sc_order`` assertion of
-tbr_disp stops the test. ``random`` and ``abort`` stop on the same
-assertion, and ``regs`` passes. With the netlist of the current RTL
-(credits of nine and a four-entry head FIFO, 85,571 cells in the synthesis
-report), ``make gate-smoke UNIT=tbr_rot`` fails the same way at 2,815 ns,
-after a testbench build of 19 minutes, and ``make gate-check UNIT=tbr_rot``
-passes.
-
-We traced the fault to the simulation of the netlist in Verilator rather
-than to the RTL or to synthesis. These results come from one-off benches
-that no make target runs:
-
-- Yosys's front end with the flow's own ``read_slang`` options, followed by
-  ``proc`` and ``flatten`` and written out as word-level Verilog, matches
-  the RTL in Verilator over 3,000 cycles (1,496 lattice records, groups in
-  order, random stalls). The RTL therefore reads the same way in slang and
-  in Verilator.
-- In the same bench both netlists differ from the RTL from the second
-  lattice record on. With the older netlist only ``pos`` differs, and
-  ``y_hat`` and the group fields still match.
-- A cycle trace of the subcarrier bits of ``pipe_ctl_r`` in the current
-  netlist shows stage 3 taking the new value of stage 2 at the same clock
-  edge, and stage 6 that of stage 5, so the control word leaves the
-  seven-stage pipeline two cycles early. In the netlist each of these
-  flops is clocked by ``i_clk``, and its D input is the previous stage's Q
-  with no cell between.
-  We take this to be a race of the cell models' zero-delay UDP flops in
-  Verilator's schedule, not a fault of the netlist.
-- The same current netlist, with the same stimulus and its readies driving
-  it, runs in Icarus Verilog for 300 cycles and gives 137 lattice records.
-  Every one is bit for bit equal to the record that the RTL gives in
-  Verilator for the same stimulus.
-- In the older netlist the datapath stages, which have logic between their
-  flops, keep their timing in Verilator, since ``y_hat`` matches. A short
-  chain of ``DFFHQx4_ASAP7_75t_R`` cells alone (three direct links and one
-  through an inverter) shifts correctly in Verilator and in Icarus, so the
-  race depends on how Verilator orders a large netlist.
-
-We changed no RTL. The checks that avoid the race agree with it, and an
-RTL change that only moved the race would hide it. The tbr_rot result in
-the table stays a fail until the gate-level testbench has a flop model or
-a schedule that cannot race.
+Before the flop models were added, the tbr_rot run failed. An RE reached
+tbr_disp out of subcarrier order at cycle 280, and the ``a_sc_order``
+assertion of tbr_disp stopped the test. A cycle trace of the control
+pipeline of tbr_rot showed stage 3 taking the new value of stage 2 at the
+same clock edge, in flops whose D input is the previous stage's Q with no
+cell between, so the control word left the seven-stage pipeline two cycles
+early. The same netlist matched the RTL record for record in Icarus Verilog.
+We changed no RTL for this. With the flop models the tbr_rot run passes.
 
 The tbr_srch run built in 41.5 minutes (6.4 GB in Verilator, four engine
 netlists), and the target's limit (``TEST_TIMEOUT``, 900 seconds) stopped

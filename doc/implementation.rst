@@ -664,9 +664,10 @@ tbr_egr   LLR ready, abort done, slot returns, event counts, TVALID             
 
 With ``GATE_ARGS=+no_reset`` the testbench never asserts reset, so the check
 must fail. On the current RTL we ran ``make gate-check UNIT=<unit>
-SYN_CORES=2`` on each whole unit in the table, each followed by the same
-target with ``GATE_ARGS=+no_reset``. Every check passed, and every run
-without reset failed with control outputs unknown in all 64 cycles.
+SYN_CORES=2`` on every unit in the table except tbr_irc and tbr_qr, each
+followed by the same target with ``GATE_ARGS=+no_reset``. Every check
+passed, and every run without reset failed with control outputs unknown in
+all 64 cycles.
 
 The check of tbr_irc has not run. Its netlist holds 1,084,235 cells, and
 Icarus stopped with an allocation failure after 55 seconds of compilation
@@ -718,14 +719,15 @@ tbr_egr   7,271 and 3 macros       6.7            pass, 736 cycles
 tbr_disp  13,698 and 3 macros      6.5            pass, 736 cycles
 tbr_llr   66,579                   10.6           pass, 736 cycles
 tbr_rot   88,232 and 8 macros      18.2           pass, 736 cycles
-tbr_srch  94,471 per engine        41.5           not finished, see below
+tbr_srch  94,471 per engine                       not run on the current RTL, see below
 tbr_irc   1,084,235 and 18 macros                 not run
 tbr_qr                                            not run
 ========  =======================  =============  =============================================
 
-Every passing run takes 736 cycles. The ``smoke`` test sends 16 REs on one
-carrier, and the testbench compares every output beat with the model's and
-checks the counters and the interrupt at the end.
+Every passing run takes 736 cycles, as the RTL build of the same testbench
+does (``make tb-small COVERAGE=0``, then ``+TEST=smoke``). The ``smoke`` test
+sends 16 REs on one carrier, and the testbench compares every output beat
+with the model's and checks the counters and the interrupt at the end.
 
 Before the flop models were added, the tbr_rot run failed. An RE reached
 tbr_disp out of subcarrier order at cycle 280, and the ``a_sc_order``
@@ -736,10 +738,14 @@ cell between, so the control word left the seven-stage pipeline two cycles
 early. The same netlist matched the RTL record for record in Icarus Verilog.
 We changed no RTL for this. With the flop models the tbr_rot run passes.
 
-The tbr_srch run built in 41.5 minutes (6.4 GB in Verilator, four engine
-netlists), and the target's limit (``TEST_TIMEOUT``, 900 seconds) stopped
-the simulation before it printed anything, so it is listed as not
-finished.
+The tbr_srch run has not been repeated with the flop models. Its netlist
+passes the reset check, but its testbench build needs about 6.4 GB and took
+41.5 minutes with the platform's models, and the other jobs on this machine
+left too little free memory for it. That earlier run was stopped by the
+target's limit (``TEST_TIMEOUT``, 900 seconds) before its log showed any
+output. The log is now line buffered, so a run stopped by the limit shows
+how far it got. A longer limit can be given on the command line
+(``make gate-smoke UNIT=tbr_srch TEST_TIMEOUT=5400``).
 
 tbr_irc and tbr_qr have no top-level result. The tbr_irc netlist took 1 hour
 37 minutes of Yosys, and we did not build a testbench around its 1.08 million
@@ -756,4 +762,4 @@ Not run
   tbr_srch and tbr_irc. ``make pnr UNIT=tbr_ing`` to its end.
 - ``make gate-check`` on tbr_irc and tbr_qr, and ``make gate-smoke`` on
   tbr_irc and tbr_qr, as described under gate-level simulation.
-- ``make gate-smoke UNIT=tbr_srch`` to its end.
+- ``make gate-smoke UNIT=tbr_srch`` with the flop models.

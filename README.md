@@ -149,15 +149,15 @@ reorder, wait and tag buffers on fakeregfile macros.
 - `make test-long` ran whole on this release, 15 passed and 0 failed in 20 minutes with `JOBS=2`.
 - `make synth-link` timed the linked large build with the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists. The other units were linked with their real logic. `make synth` has not run as one target, and its wall time is not measured.
 - `make pnr` routed tbr_cmd and tbr_egr. tbr_disp routed with every net wired and no DRC marker, but misses hold at the fast corner by 9 ps on its first attempt, from a queue read pointer into a RAM macro's address pin. tbr_ing had not finished routing. tbr_llr (60,006 cells) and tbr_rot (76,763) are past the 40,000-cell guide and have no parts or size parameter for a reduced layout. tbr_srch and tbr_irc have their parts defined for `make pnr-parts`, which has not run. tbr_qr has not been laid out.
-- `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr. It has not run on tbr_irc (its 1.08 million cells do not fit Icarus here) or on tbr_qr.
-- `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp, tbr_llr and tbr_rot, with our own flop models in place of the platform's, which raced in Verilator. It did not finish on tbr_srch within the test time limit and was not run on tbr_irc and tbr_qr. The whole small-build netlist has not been simulated.
+- `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr, and each of them fails with `GATE_ARGS=+no_reset`, as it must. It has not run on tbr_irc (its 1.08 million cells do not fit Icarus here) or on tbr_qr.
+- `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp, tbr_llr and tbr_rot, with our own flop models in place of the platform's, which raced in Verilator. It has not run on tbr_srch with these flop models (its earlier run stopped at the test time limit) or on tbr_irc and tbr_qr. The whole small-build netlist has not been simulated.
 - `make accuracy` ran on the model of this release.
 
 ## Known issues
 
 - `make test-qr-tiny` fails, and is listed as a known issue. A row of tbr_qr that sits a level out is scaled by four shift-and-add factors whose shifts round towards minus infinity, so on near-zero 1024-QAM channels (entries of about one input LSB) a few groups in 3,000 exceed the QR bench's forward sigma G tolerance. RTL and model agree bit for bit, and the accuracy targets hold. Carrying guard bits through the four factors would remove the bias.
 - Layout passes on tbr_cmd and tbr_egr only. tbr_disp misses hold at the fast corner by 9 ps after one attempt (`make pnr UNIT=tbr_disp`), and tbr_ing has not finished routing. tbr_llr and tbr_rot are past the 40,000-cell guide in the small build and need a size parameter for a reduced layout, tbr_srch and tbr_irc have their parts defined but not laid out, and tbr_qr has no layout plan yet.
-- The gate-level reset check has not run on tbr_irc and tbr_qr, and the gate-level top-level test has not run on tbr_irc and tbr_qr, nor to its end on tbr_srch, whose engine netlists ran past the test time limit.
+- The gate-level reset check has not run on tbr_irc and tbr_qr, and the gate-level top-level test has not run on tbr_irc and tbr_qr, nor on tbr_srch with the flop models. Its earlier run, with the platform's flop models, stopped at the test time limit.
 - `make synth` has not run as one target, so its wall time against the aim of well under two hours is not measured. Its longest chain, tbr_irc with its view and the linked timing, took about 1 hour 54 minutes on a loaded machine.
 - The tbr_rot synthesis figures, and the tbr_rot netlist in the linked timing, predate the resizing of its credits and head FIFO, which adds about 3,600 flops in the large build. The head FIFO has 4 entries where 3 would do, because the count assertion of `tbr_fifo` fails lint at a depth of 2^k - 1.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).

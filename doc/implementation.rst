@@ -729,6 +729,12 @@ does (``make tb-small COVERAGE=0``, then ``+TEST=smoke``). The ``smoke`` test
 sends 16 REs on one carrier, and the testbench compares every output beat
 with the model's and checks the counters and the interrupt at the end.
 
+We also ran each of the six passing testbenches directly with ``+TEST=random``
+and ``+TEST=abort``, in the same way as the target runs ``smoke``. Both tests
+passed on every unit, in 1,424 and 1,157 cycles, as they do on the RTL build.
+``make gate-smoke GATE_TEST=<test>`` gives the same run but rebuilds the
+testbench first.
+
 Before the flop models were added, the tbr_rot run failed. An RE reached
 tbr_disp out of subcarrier order at cycle 280, and the ``a_sc_order``
 assertion of tbr_disp stopped the test. A cycle trace of the control

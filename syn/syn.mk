@@ -181,19 +181,71 @@ pnr-parts:
 
 # GATE-LEVEL RESET CHECK
 # GATE_ARGS=+no_reset leaves reset deasserted, and the check must then fail.
-GATE_DIR = $(SYN_BUILD)/gate-$(UNIT)
-GATE_NETLIST = $(GATE_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v
+GATE_DIR = $(SYN_BUILD)/gate-$(GATE_TOP)$(if $(GATE_SHELL),-shell)$(if $(GATE_PARAMS),-$(INSTANCE))
+GATE_NETLIST = $(GATE_DIR)/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 
+# BY PARTS
+# A unit too large to simulate whole is simulated by the parts of its layout
+# (PNR_PARTS_<unit>). PART=<unit> takes the unit's own module with its parts
+# as black boxes, and PART=<part> takes one part as the instance named in
+# GATE_INSTANCE_<part> (INSTANCE, a path in the unit). A part that stands for
+# instances of other parameters is synthesized with that instance's.
+GATE_INSTANCE_tbr_irc_factor := u_factor
+GATE_INSTANCE_tbr_irc_apply := u_re_apply
+GATE_PARAMS_tbr_irc.u_re_apply := SIDE_W=212
+GATE_PARAMS_tbr_irc.u_group_apply := SIDE_W=2
+
+GATE_TOP = $(or $(PART),$(UNIT))
+GATE_SHELL = $(filter $(UNIT),$(PART))
+INSTANCE = $(GATE_INSTANCE_$(PART))
+GATE_PARAMS = $(GATE_PARAMS_$(UNIT).$(INSTANCE))
+GATE_PATH = $(UNIT)$(if $(GATE_SHELL),,.$(INSTANCE))
+GATE_RTL_FILES = $(filter-out +%,$(shell cat rtl/tbr_small.f))
+# The unit's parts, or those that a part's own flow variables leave out
+GATE_BLACKBOXES = $(strip $(if $(GATE_SHELL),$(PNR_PARTS_$(UNIT)),\
+  $(patsubst SYNTH_BLACKBOXES=%,%,$(filter SYNTH_BLACKBOXES=%,$(PART_ARGS_$(PART))))))
+
+# Icarus cannot read our RTL, and a black box in the netlist carries every
+# local parameter of its module, which Verilator refuses. The rest of the
+# unit is therefore simulated as the flow's own front end reads it, written
+# out as word-level Verilog with one module per instance, named
+# <module>$<unit>.<path> as the netlist names its black boxes. The module
+# that the netlist replaces is dropped from it.
+GATE_SWAP = $(if $(GATE_SHELL),$(UNIT),$(PART)$$$(GATE_PATH))
+GATE_SIM_FILES = $(if $(PART),$(GATE_DIR)/netlist.v $(GATE_DIR)/unit_rtl.v,$(GATE_NETLIST))
+
+# The unit's own module is flat, as the top shell is, because the flow cannot
+# weigh a black box when it keeps hierarchy. A part is mapped as its unit is.
 gate-netlist:
+	@test -z "$(PART)" -o -n "$(GATE_SHELL)" -o -n "$(filter $(PART),$(PNR_PARTS_$(UNIT)))" || \
+	  { echo "$(PART) is not a part of $(UNIT)"; exit 1; }
+	@test -z "$(PART)" -o -n "$(GATE_SHELL)" -o -n "$(INSTANCE)" || \
+	  { echo "no GATE_INSTANCE_$(PART) for $(PART)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	$(call orfs,$(GATE_DIR),$(UNIT),small) synth > $(GATE_DIR)/synth.log 2>&1 || \
-	  { tail -20 $(GATE_DIR)/synth.log; exit 1; }
+	$(call orfs,$(GATE_DIR),$(GATE_TOP),small) $(if $(filter $(UNIT),$(SYN_AREA_UNITS)),ABC_AREA=1) \
+	  $(if $(GATE_SHELL),SYNTH_HIERARCHICAL=0) $(if $(GATE_PARAMS),SYNTH_SLANG_ARGS="$(addprefix -G ,$(GATE_PARAMS))") \
+	  $(if $(GATE_BLACKBOXES),SYNTH_BLACKBOXES= TBR_BLACKBOXES="$(GATE_BLACKBOXES)" \
+	    SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/gate_blackbox.tcl) \
+	  $(abspath $(GATE_NETLIST)) > $(GATE_DIR)/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth.log; exit 1; }
+ifneq ($(PART),)
+	cd $(GATE_DIR) && TMPDIR=/tmp $(YOSYS) -q -l unit_rtl.log -p "read_slang -D SYNTHESIS \
+	  --keep-hierarchy --compat=vcs --ignore-assertions -D TBR_BUILD_SMALL \
+	  $(addprefix $(CURDIR)/,$(GATE_RTL_FILES)) --top $(UNIT); proc; opt_clean; \
+	  bmuxmap; demuxmap; bwmuxmap; write_verilog -noattr unit_full.v"
+	GATE_SWAP='$(GATE_SWAP)' perl -0pe 's/^module \\?\Q$$ENV{GATE_SWAP}\E ?\(.*?^endmodule\n//ms or \
+	  die "no module $$ENV{GATE_SWAP}\n"' $(GATE_DIR)/unit_full.v > $(GATE_DIR)/unit_rtl.v
+	perl -pe '$(if $(GATE_BLACKBOXES),s/^(\s*\\(?:$(subst $(eval) ,|,$(GATE_BLACKBOXES)))\$$)$(GATE_TOP)\./$$1$(GATE_PATH)./)' \
+	  $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+endif
 
 gate-check: gate-netlist
-	@test -f syn/$(UNIT)_gate_tb.sv || { echo "no gate-level testbench for $(UNIT)"; exit 1; }
-	$(IVERILOG) -g2012 -o $(GATE_DIR)/gate_tb.vvp -s $(UNIT)_gate_tb \
-	  -DTBR_BUILD_SMALL rtl/tbr_pkg.sv syn/$(UNIT)_gate_tb.sv syn/tbr_fakeregfile.v $(GATE_NETLIST) $(GATE_CELLS)
+	@test -f syn/$(GATE_TOP)_gate_tb.sv || { echo "no gate-level testbench for $(GATE_TOP)"; exit 1; }
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/gate_tb.vvp -s $(GATE_TOP)_gate_tb \
+	  $(addprefix -P$(GATE_TOP)_gate_tb.,$(GATE_PARAMS)) -DTBR_BUILD_SMALL rtl/tbr_pkg.sv \
+	  syn/$(GATE_TOP)_gate_tb.sv syn/tbr_fakeregfile.v $(GATE_SIM_FILES) $(GATE_CELLS) 2>&1 | \
+	  tee $(GATE_DIR)/gate_compile.log
+	@! grep -i "port.*expects\|error" $(GATE_DIR)/gate_compile.log
 	$(VVP) -n $(GATE_DIR)/gate_tb.vvp $(GATE_ARGS) | tee $(GATE_DIR)/gate_check.log
 	@grep -qx "GATE CHECK PASSED" $(GATE_DIR)/gate_check.log
 
@@ -202,18 +254,26 @@ gate-check: gate-netlist
 # build's top-level testbench, which runs GATE_TEST against the model. The
 # netlist keeps the RTL's port names as flat vectors, so the top's by-name
 # connections still bind, and its inner modules carry their instance path in
-# their names, so they never clash with the RTL's.
+# their names, so they never clash with the RTL's. With PART set, the unit is
+# simulated as for the reset check, and a part's netlist takes the name of
+# the module it replaces, so that no other instance of the part binds to it.
 GATE_TEST ?= smoke
-GATE_SMOKE_DIR = $(BUILD)/gate-smoke/$(UNIT)
+GATE_SMOKE_DIR = $(BUILD)/gate-smoke/$(patsubst gate-%,%,$(notdir $(GATE_DIR)))
 GATE_DEFINE = TBR_GATE_$(shell echo $(UNIT) | tr a-z A-Z)
+GATE_SMOKE_FILES = $(if $(PART),$(if $(GATE_SHELL),$(GATE_DIR),$(GATE_SMOKE_DIR))/netlist.v \
+  $(GATE_DIR)/unit_rtl.v,$(GATE_NETLIST))
 
 gate-smoke: gate-netlist $(BUILD)/tb/libtbc.a
 	@mkdir -p $(GATE_SMOKE_DIR)
 	grep -vx rtl/$(UNIT).sv rtl/tbr_small.f > $(GATE_SMOKE_DIR)/files.f
+ifneq ($(PART),$(GATE_SHELL))
+	GATE_SWAP='$(GATE_SWAP)' perl -pe 's/^module $(PART)\(/module \\$$ENV{GATE_SWAP} (/' \
+	  $(GATE_DIR)/netlist.v > $(GATE_SMOKE_DIR)/netlist.v
+endif
 	rm -f $(GATE_SMOKE_DIR)/Vtbr_tb
 	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(GATE_SMOKE_DIR) --top-module tbr_tb \
 	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" -D$(GATE_DEFINE) \
-	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_NETLIST) syn/tbr_fakeregfile.v $(GATE_CELLS) \
+	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_SMOKE_FILES) syn/tbr_fakeregfile.v $(GATE_CELLS) \
 	  -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv -o Vtbr_tb > $(GATE_SMOKE_DIR)/build.log 2>&1 || \
 	  { grep -m20 '%Error' $(GATE_SMOKE_DIR)/build.log; tail -5 $(GATE_SMOKE_DIR)/build.log; exit 1; }
 	timeout $(TEST_TIMEOUT) $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$(GATE_TEST) +verilator+rand+reset+2 \

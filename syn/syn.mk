@@ -188,30 +188,37 @@ pnr-parts:
 
 # GATE-LEVEL RESET CHECK
 # GATE_ARGS=+no_reset leaves reset deasserted, and the check must then fail.
-GATE_DIR = $(SYN_BUILD)/gate-$(GATE_TOP)$(if $(GATE_SHELL),-shell)$(if $(GATE_PARAMS),-$(INSTANCE))
+GATE_DIR = $(SYN_BUILD)/gate-$(GATE_TOP)$(if $(GATE_SHELL),-shell)$(if $(GATE_PARAMS_$(UNIT).$(INSTANCE)),-$(INSTANCE))
 GATE_NETLIST = $(GATE_DIR)/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 
 # BY PARTS
 # A unit too large to simulate whole is simulated by the parts of its layout
 # (PNR_PARTS_<unit>). PART=<unit> takes the unit's own module with its parts
-# as black boxes, and PART=<part> takes one part as the instance named in
-# GATE_INSTANCE_<part> (INSTANCE, a path in the unit). A part that stands for
-# instances of other parameters is synthesized with that instance's.
+# as black boxes, and PART=<part> takes one part with its PART_ARGS_<part>,
+# as the instance named in GATE_INSTANCE_<part> (INSTANCE, a path in the
+# unit). GATE_PARAMS_<unit>.<instance> gives an instance's parameters where
+# they differ from those of the part's layout.
 GATE_INSTANCE_tbr_irc_factor := u_factor
 GATE_INSTANCE_tbr_irc_apply := u_re_apply
 GATE_PARAMS_tbr_irc.u_re_apply := SIDE_W=212
 GATE_PARAMS_tbr_irc.u_group_apply := SIDE_W=2
+GATE_INSTANCE_tbr_qr_scale := u_scale
+GATE_INSTANCE_tbr_qr_step := g_step[0].g_first.u_step
+GATE_INSTANCE_tbr_qr_cordic := g_step[0].g_first.u_step.g_stage[44].g_chain.u_cordic
+GATE_INSTANCE_tbr_qr_out := u_out
 
 GATE_TOP = $(or $(PART),$(UNIT))
 GATE_SHELL = $(filter $(UNIT),$(PART))
 INSTANCE = $(GATE_INSTANCE_$(PART))
-GATE_PARAMS = $(GATE_PARAMS_$(UNIT).$(INSTANCE))
+GATE_PART_ARGS = $(if $(GATE_SHELL),,$(PART_ARGS_$(PART)))
+GATE_PARAMS = $(or $(GATE_PARAMS_$(UNIT).$(INSTANCE)),$(filter-out SYNTH_%,\
+  $(foreach word,$(subst ",,$(GATE_PART_ARGS)),$(if $(findstring =,$(word)),$(word)))))
 GATE_PATH = $(UNIT)$(if $(GATE_SHELL),,.$(INSTANCE))
 GATE_RTL_FILES = $(filter-out +%,$(shell cat rtl/tbr_small.f))
 # The unit's parts, or those that a part's own flow variables leave out
 GATE_BLACKBOXES = $(strip $(if $(GATE_SHELL),$(PNR_PARTS_$(UNIT)),\
-  $(patsubst SYNTH_BLACKBOXES=%,%,$(filter SYNTH_BLACKBOXES=%,$(PART_ARGS_$(PART))))))
+  $(patsubst SYNTH_BLACKBOXES=%,%,$(filter SYNTH_BLACKBOXES=%,$(GATE_PART_ARGS)))))
 
 # Icarus cannot read our RTL, and a black box in the netlist carries every
 # local parameter of its module, which Verilator refuses. The rest of the
@@ -231,7 +238,7 @@ gate-netlist:
 	  { echo "no GATE_INSTANCE_$(PART) for $(PART)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	$(call orfs,$(GATE_DIR),$(GATE_TOP),small) $(if $(filter $(UNIT),$(SYN_AREA_UNITS)),ABC_AREA=1) \
-	  $(if $(GATE_SHELL),SYNTH_HIERARCHICAL=0) $(if $(GATE_PARAMS),SYNTH_SLANG_ARGS="$(addprefix -G ,$(GATE_PARAMS))") \
+	  $(GATE_PART_ARGS) $(if $(GATE_SHELL),SYNTH_HIERARCHICAL=0) $(if $(GATE_PARAMS),SYNTH_SLANG_ARGS="$(addprefix -G ,$(GATE_PARAMS))") \
 	  $(if $(GATE_BLACKBOXES),SYNTH_BLACKBOXES= TBR_BLACKBOXES="$(GATE_BLACKBOXES)" \
 	    SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/gate_blackbox.tcl) \
 	  $(abspath $(GATE_NETLIST)) > $(GATE_DIR)/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth.log; exit 1; }

@@ -297,6 +297,7 @@ gate-check: gate-netlist
 # their names, so they never clash with the RTL's. With PART set, the unit is
 # simulated as for the reset check, and a part's netlist takes the name of
 # the module it replaces, so that no other instance of the part binds to it.
+# GATE_TEST can list several tests, which then share one build.
 GATE_TEST ?= smoke
 GATE_SMOKE_DIR = $(BUILD)/gate-smoke/$(patsubst gate-%,%,$(notdir $(GATE_DIR)))
 # The platform's flop models race in Verilator, so our own flop models stand
@@ -319,8 +320,11 @@ endif
 	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_SMOKE_FILES) syn/tbr_fakeregfile.v $(GATE_SMOKE_CELLS) \
 	  -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv -o Vtbr_tb > $(GATE_SMOKE_DIR)/build.log 2>&1 || \
 	  { grep -m20 '%Error' $(GATE_SMOKE_DIR)/build.log; tail -5 $(GATE_SMOKE_DIR)/build.log; exit 1; }
-	timeout $(TEST_TIMEOUT) $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$(GATE_TEST) +verilator+rand+reset+2 \
-	  > $(GATE_SMOKE_DIR)/$(GATE_TEST).log 2>&1 || true
-	@grep -m5 "^TEST \|^ERROR\|%Error" $(GATE_SMOKE_DIR)/$(GATE_TEST).log || \
-	  echo "no verdict in $(GATE_SMOKE_DIR)/$(GATE_TEST).log"
-	@grep -q "^TEST PASSED" $(GATE_SMOKE_DIR)/$(GATE_TEST).log
+	@for test in $(GATE_TEST); do \
+	  echo "timeout $(TEST_TIMEOUT) $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$$test +verilator+rand+reset+2"; \
+	  timeout $(TEST_TIMEOUT) $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$$test +verilator+rand+reset+2 \
+	    > $(GATE_SMOKE_DIR)/$$test.log 2>&1; \
+	  grep -m5 "^TEST \|^ERROR\|%Error" $(GATE_SMOKE_DIR)/$$test.log || \
+	    echo "no verdict in $(GATE_SMOKE_DIR)/$$test.log"; \
+	done
+	@for test in $(GATE_TEST); do grep -q "^TEST PASSED" $(GATE_SMOKE_DIR)/$$test.log || exit 1; done

@@ -653,8 +653,8 @@ Unit      Control outputs checked                                               
 ========  =============================================================================  =======
 tbr_cmd   APB ready and error, queue valid bits and job index, epochs, abort, interrupt  pass
 tbr_ing   TREADY, descriptor pop, abort done, framing counts, group and RE valids        pass
-tbr_irc   Group and RE readies and valids, pivot flag                                    not run
-tbr_qr    Group ready, decomposition valid                                               not run
+tbr_irc   Group and RE readies and valids, pivot flag                                    by parts
+tbr_qr    Group ready, decomposition valid                                               by parts
 tbr_rot   Decomposition and RE readies, lattice valid                                    pass
 tbr_disp  Lattice ready, engine load valids, bypass valid                                pass
 tbr_srch  Load ready, result valid                                                       pass
@@ -666,13 +666,12 @@ With ``GATE_ARGS=+no_reset`` the testbench never asserts reset, so the check
 must fail. We ran that case once on every unit that passes, and each run
 failed with control outputs unknown in every cycle.
 
-The check of tbr_irc has not run. Its netlist holds 1,084,235 cells, and
-Icarus stopped with an allocation failure after 55 seconds of compilation
-under a 5 GB limit, which we set to protect the other jobs on the machine.
-At the 834 MB that tbr_rot's 76,755 cells took, it would need about 12 GB.
-tbr_qr has no netlist yet. Its synthesis was stopped early to free memory
-for the other jobs, and at the unit level of the large build it takes over
-two hours.
+The whole netlist of tbr_irc has not been checked. It holds 1,084,235
+cells, and Icarus stopped with an allocation failure after 55 seconds of
+compilation under a 5 GB limit, which we set to protect the other jobs on
+the machine. At the 834 MB that tbr_rot's 76,755 cells took, it would need
+about 12 GB. The whole netlist of tbr_qr has not been made. Both units are
+checked by parts instead, as described under units simulated by parts.
 
 Top-level test
 ~~~~~~~~~~~~~~
@@ -711,8 +710,8 @@ tbr_disp  13,698 and 3 macros      9.2            pass, 739 cycles
 tbr_llr   60,006                   18.6           pass, 739 cycles
 tbr_rot   76,755 and 8 macros      29.8           fail, ``a_sc_order`` of tbr_disp at cycle 280
 tbr_srch  94,471 per engine        41.5           not finished, see below
-tbr_irc   1,084,235 and 18 macros                 not run
-tbr_qr                                            not run
+tbr_irc   1,084,235 and 18 macros                 by parts
+tbr_qr                                            by parts
 ========  =======================  =============  =============================================
 
 Every passing run takes 739 cycles, as the RTL build of the same testbench
@@ -770,11 +769,148 @@ netlists), and the target's limit (``TEST_TIMEOUT``, 900 seconds) stopped
 the simulation before it printed anything, so it is listed as not
 finished.
 
-tbr_irc and tbr_qr have no top-level result. The tbr_irc netlist took 1 hour
-37 minutes of Yosys, and we did not build a testbench around its 1.08 million
-cells, because the tbr_rot build needed 1.9 GB for 77,000 cells and this
-machine's memory was shared with other long jobs. tbr_qr was not
-synthesized, as described below.
+tbr_irc and tbr_qr have no top-level result as whole netlists. The tbr_irc
+netlist took 1 hour 37 minutes of Yosys, and we did not build a testbench
+around its 1.08 million cells, because the tbr_rot build needed 1.9 GB for
+77,000 cells and this machine's memory was shared with other long jobs.
+tbr_qr was not synthesized whole. Both run the test by parts instead.
+
+Units simulated by parts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+tbr_irc and tbr_qr are simulated as a set of smaller netlists, listed in
+``GATE_PARTS_<unit>`` in ``syn/syn.mk``. Simulator memory sets their size
+(Icarus took about 13 KB per cell, and we allow it at most 4 GB here), so
+the list is apart from the layout parts. ``make gate-netlist``,
+``gate-check`` and ``gate-smoke`` take ``PART`` for this:
+
+- ``PART=<unit>`` synthesizes the unit's own module flat, with the modules
+  in ``GATE_BLACKBOXES_<unit>`` left as black boxes (``build/syn/gate-<unit>-shell``).
+- ``PART=<part>`` synthesizes one instance of a part, at the path
+  ``GATE_INSTANCE_<part>`` in the unit, with that instance's parameters
+  (``GATE_PARAMS_<part>``). A part can keep black boxes of its own
+  (``GATE_BLACKBOXES_<part>``), and it is then flat as well.
+
+Every netlist is mapped with its unit's ABC script (the area script for both
+units), so the part netlists differ from the layout's. The rest of the unit
+is simulated as the flow's own front end reads the RTL (``read_slang`` with
+the flow's options, then ``proc``), written out as word-level Verilog with
+one module per instance, named ``<module>$<unit>.<path>``. We do this
+because Icarus cannot read the RTL (named assignment patterns, packed array
+parameters, concurrent assertions) and because a black box in a netlist
+carries every local parameter of its module, which Verilator refuses. The
+module that the netlist replaces is removed from that model. In the
+top-level test a part's netlist takes that module's name, so only the chosen
+instance runs at gate level, and the other instances of the part keep their
+own parameters. Note that the logic around the netlist is Yosys's reading of
+the RTL in these runs, and the concurrent assertions inside the unit are not
+compiled. The flop cells use our own models in the top-level test, as for
+the whole units (``syn/tbr_gate_flops.sv``).
+
+The black boxes are made after elaboration, one per instance, by a script
+that the flow runs before synthesis (``syn/gate_blackbox.tcl``). With the
+flow's ``SYNTH_BLACKBOXES`` a black box is elaborated once, and every
+instance takes the port widths of the first. A shell netlist of tbr_irc made
+that way connected 2 of the 212 bits of the side field of ``u_re_apply``.
+For this reason ``gate-check`` with ``PART`` set fails on any port width
+warning from Icarus.
+
+The netlists together hold every block of both units at gate level at
+least once:
+
+==================  ==========================================================  =================================================
+Netlist             Instance and parameters                                     Blocks at gate level
+==================  ==========================================================  =================================================
+``tbr_irc``         Own module, ``tbr_irc_factor`` and ``tbr_irc_apply`` as     Group intake and output, column issue and
+                    black boxes                                                 collection, pivot flag, RE pairing, both
+                                                                                ``tbr_irc_buffer`` with their RAMs, FIFOs
+``tbr_irc_factor``  ``u_factor``, steps and row scaling as black boxes          Pipeline control, front stages 0 to 3, output FIFO
+``tbr_irc_step``    ``u_factor.g_step[0].u_step``, ``STEP=0``, lanes as         Pivot floor, group banks, issue and results of
+                    black boxes                                                 step 0
+``tbr_irc_lane``    ``u_factor.g_step[0].u_step.g_lane[0].u_lane``              One elimination lane
+``tbr_irc_scale``   ``u_factor.u_scale``                                        Row scaling
+``tbr_irc_apply``   ``u_group_apply``, ``SIDE_W=2``                             Vector multiplier with its four
+                                                                                ``tbr_irc_apply_row``
+``tbr_qr``          Own module, ``tbr_qr_scale``, ``tbr_qr_step`` and           Admission credits, sideband RAM, output buffer
+                    ``tbr_qr_out`` as black boxes
+``tbr_qr_scale``    ``u_scale``                                                 Column scaling with ``tbr_qr_rsqrt``
+``tbr_qr_step``     ``g_step[0].g_first.u_step``, ``STEP=0``,                   Renormalization, side value and row retirement
+                    ``tbr_qr_pivot`` and ``tbr_qr_cordic`` as black boxes       of step 0
+``tbr_qr_pivot``    ``g_step[0].g_first.u_step.u_pivot``, ``STEP=0``            Column keys, pivot, reorder RAM, tag delay
+``tbr_qr_cordic``   ``g_step[0].g_first.u_step.g_stage[44].g_chain.u_cordic``    One CORDIC stage (level 3, iteration 1)
+                    ``ROWS=6 LEVEL=3 ITER=1 IN_W=28 OUT_W=28``
+``tbr_qr_out``      ``u_out``                                                   Gain removal, permutation, rank flags, record
+==================  ==========================================================  =================================================
+
+Each block is taken once, so some instances never run at gate level. These
+stay at the RTL level in every run:
+
+- steps 1 and 2 of the tbr_irc factor, whose ``STEP`` parameter changes
+  their update lists, and the other five lanes;
+- ``u_re_apply`` of tbr_irc, the same multiplier with a 212-bit side field;
+- the last step of tbr_qr (``STEP=1``), whose pivot has no column keys and
+  which keeps only the rows that reach row 0;
+- the other 113 CORDIC stages of tbr_qr, including the pre-rotation stage
+  at the head of each step.
+
+Measured with ``make gate-check UNIT=<unit> PART=<netlist>``, once as it is
+and once with ``GATE_ARGS=+no_reset``, and with ``make gate-smoke
+UNIT=<unit> PART=<netlist>`` (``SYN_CORES=2``, ``JOBS=2``, one run at a time
+on a machine shared with other jobs). Cells are those of the flow's
+synthesis report, without macros and black boxes:
+
+==================  ====================  =======  ===================  ================
+Netlist             Cells                 Check    ``+no_reset``        Top-level test
+==================  ====================  =======  ===================  ================
+``tbr_irc``         46,047 and 18 macros  pass     fail, every cycle    pass, 736 cycles
+``tbr_irc_factor``                        not run  not run              not run
+``tbr_irc_step``                          not run  not run              not run
+``tbr_irc_lane``                          not run  not run              not run
+``tbr_irc_scale``                         not run  not run              not run
+``tbr_irc_apply``                         not run  not run              not run
+``tbr_qr``          1,604 and 9 macros    pass     fail, every cycle    pass, 736 cycles
+``tbr_qr_scale``                          not run  not run              not run
+``tbr_qr_step``     2,454                 pass     fail, every cycle    pass, 736 cycles
+``tbr_qr_pivot``    26,692 and 6 macros   pass     fail, every cycle    not run
+``tbr_qr_cordic``   4,470                 pass     pass, see below      not run
+``tbr_qr_out``      35,217                pass     fail, cycles 0 to 4  not run
+==================  ====================  =======  ===================  ================
+
+The part testbenches are ``syn/<part>_gate_tb.sv``, and the shells use the
+unit testbenches. All of them use the shared checker
+(``syn/tbr_gate_check.sv``), and a part's parameters reach its testbench as
+parameter overrides. The control outputs of a part are its readies and
+valids (``o_ready`` and ``o_valid`` of the factor, ``o_side_valid`` and
+``o_valid`` of the QR scaling, ``o_side_read`` and ``o_valid`` of the QR
+output stage, ``o_valid`` of the others). Operation tags, first-column
+flags, side fields and data are payload.
+
+With ``+no_reset`` the check failed on every netlist but one. The control
+outputs stayed unknown in all 64 cycles, except in ``tbr_qr_out``, whose
+valid pipeline is loaded from the input valid and is known from cycle 5 on.
+The check of ``tbr_qr_cordic`` passes with ``+no_reset``. That stage
+has no reset on its data path and loads its valid from ``i_valid`` at every
+edge. The testbench holds the valid input low during the four cycles in
+which reset would be held, so the output valid is known from the first edge
+whether reset is asserted or not, and the check cannot fail on this netlist.
+We did not change the check or the stimulus to make it fail.
+
+Icarus took at most 1.3 GB (the tbr_irc shell, with the word-level model of the rest of the unit) per check. Every passing top-level run takes
+736 cycles and compares every output beat with the model's. The tbr_qr
+runs took 6 to 8 minutes each to build and run, with Verilator at up to
+1.3 GB. The tbr_irc shell took 51 minutes and 3.2 GB, almost all of it for
+the word-level model of the rest of the unit (12.7 MB of Verilog), and each
+part of tbr_irc would take about as long. That is why no part of tbr_irc
+has run the top-level test yet.
+
+Note that ``smoke`` sends one irc=0 symbol. In tbr_irc it exercises the
+direct group path, RE pairing, both buffers and the factor on a zero
+covariance, and leaves the group multiplier, the column issue and
+collection and every whitened value unused. ``irc_interferer`` covers them.
+``GATE_TEST`` takes a list of tests that share one build for this
+(``GATE_TEST="smoke irc_interferer"``), but no irc test has run at gate
+level yet.
+
 
 Not run
 -------
@@ -783,6 +919,7 @@ Not run
 - ``make synth-unit UNIT=tbr_rot`` on the resized credits and head FIFO.
 - ``make pnr`` on tbr_llr, tbr_rot and tbr_qr, and ``make pnr-parts`` on
   tbr_srch and tbr_irc. ``make pnr UNIT=tbr_ing`` to its end.
-- ``make gate-check`` on tbr_irc and tbr_qr, and ``make gate-smoke`` on
-  tbr_irc and tbr_qr, as described under gate-level simulation.
+- ``make gate-check`` and ``make gate-smoke`` on the whole netlists of
+  tbr_irc and tbr_qr. Both run by parts, as described under gate-level
+  simulation.
 - ``make gate-smoke UNIT=tbr_srch`` to its end.

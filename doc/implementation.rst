@@ -785,7 +785,8 @@ the list is apart from the layout parts. ``make gate-netlist``,
 ``gate-check`` and ``gate-smoke`` take ``PART`` for this:
 
 - ``PART=<unit>`` synthesizes the unit's own module flat, with the modules
-  in ``GATE_BLACKBOXES_<unit>`` left as black boxes (``build/syn/gate-<unit>-shell``).
+  in ``GATE_BLACKBOXES_<unit>`` left as black boxes
+  (``build/syn/gate-<unit>-shell``).
 - ``PART=<part>`` synthesizes one instance of a part, at the path
   ``GATE_INSTANCE_<part>`` in the unit, with that instance's parameters
   (``GATE_PARAMS_<part>``). A part can keep black boxes of its own
@@ -859,22 +860,22 @@ UNIT=<unit> PART=<netlist>`` (``SYN_CORES=2``, ``JOBS=2``, one run at a time
 on a machine shared with other jobs). Cells are those of the flow's
 synthesis report, without macros and black boxes:
 
-==================  ====================  =======  ===================  ================
-Netlist             Cells                 Check    ``+no_reset``        Top-level test
-==================  ====================  =======  ===================  ================
-``tbr_irc``         46,047 and 18 macros  pass     fail, every cycle    pass, 736 cycles
-``tbr_irc_factor``                        not run  not run              not run
-``tbr_irc_step``                          not run  not run              not run
-``tbr_irc_lane``                          not run  not run              not run
-``tbr_irc_scale``                         not run  not run              not run
-``tbr_irc_apply``                         not run  not run              not run
-``tbr_qr``          1,604 and 9 macros    pass     fail, every cycle    pass, 736 cycles
-``tbr_qr_scale``                          not run  not run              not run
-``tbr_qr_step``     2,454                 pass     fail, every cycle    pass, 736 cycles
-``tbr_qr_pivot``    26,692 and 6 macros   pass     fail, every cycle    not run
-``tbr_qr_cordic``   4,470                 pass     pass, see below      not run
-``tbr_qr_out``      35,217                pass     fail, cycles 0 to 4  not run
-==================  ====================  =======  ===================  ================
+==================  ====================  =======  ====================  ================
+Netlist             Cells                 Check    ``+no_reset``         Top-level test
+==================  ====================  =======  ====================  ================
+``tbr_irc``         46,047 and 18 macros  pass     fail, every cycle     pass, 736 cycles
+``tbr_irc_factor``  28,821                pass     fail, every cycle     not run
+``tbr_irc_step``    18,953                pass     fail, cycles 0 to 10  not run
+``tbr_irc_lane``    73,121                pass     fail, cycles 0 to 3   not run
+``tbr_irc_scale``                         not run  not run               not run
+``tbr_irc_apply``   155,570               pass     fail, cycle 0         not run
+``tbr_qr``          1,604 and 9 macros    pass     fail, every cycle     pass, 736 cycles
+``tbr_qr_scale``    55,626                pass     fail, every cycle     not run
+``tbr_qr_step``     2,454                 pass     fail, every cycle     pass, 736 cycles
+``tbr_qr_pivot``    26,692 and 6 macros   pass     fail, every cycle     not run
+``tbr_qr_cordic``   4,470                 pass     pass, see below       pass, 736 cycles
+``tbr_qr_out``      35,217                pass     fail, cycles 0 to 4   not run
+==================  ====================  =======  ====================  ================
 
 The part testbenches are ``syn/<part>_gate_tb.sv``, and the shells use the
 unit testbenches. All of them use the shared checker
@@ -885,31 +886,41 @@ valids (``o_ready`` and ``o_valid`` of the factor, ``o_side_valid`` and
 output stage, ``o_valid`` of the others). Operation tags, first-column
 flags, side fields and data are payload.
 
-With ``+no_reset`` the check failed on every netlist but one. The control
-outputs stayed unknown in all 64 cycles, except in ``tbr_qr_out``, whose
-valid pipeline is loaded from the input valid and is known from cycle 5 on.
-The check of ``tbr_qr_cordic`` passes with ``+no_reset``. That stage
-has no reset on its data path and loads its valid from ``i_valid`` at every
-edge. The testbench holds the valid input low during the four cycles in
-which reset would be held, so the output valid is known from the first edge
-whether reset is asserted or not, and the check cannot fail on this netlist.
-We did not change the check or the stimulus to make it fail.
+With ``+no_reset`` the check failed on every netlist but one. In most of
+them the control outputs stayed unknown in all 64 cycles. The valid
+pipelines of ``tbr_irc_lane``, ``tbr_irc_step``, ``tbr_irc_apply`` and
+``tbr_qr_out`` are loaded from the input valid at every edge, so with that
+held low their valids became known after 4, 11, 1 and 5 cycles, and the
+check failed in those cycles only. The check of ``tbr_qr_cordic`` passes
+with ``+no_reset``. That stage has no reset on its data path and loads its
+valid from ``i_valid`` at every edge. The testbench holds the valid input
+low during the four cycles in which reset would be held, so the output valid
+is known from the first edge whether reset is asserted or not, and the check
+cannot fail on this netlist. We did not change the check or the stimulus to
+make it fail.
 
-Icarus took at most 1.3 GB (the tbr_irc shell, with the word-level model of the rest of the unit) per check. Every passing top-level run takes
+Icarus took at most 2.0 GB per check, for the 155,570 cells of
+``tbr_irc_apply`` (13 KB per cell). Every passing top-level run takes
 736 cycles and compares every output beat with the model's. The tbr_qr
 runs took 6 to 8 minutes each to build and run, with Verilator at up to
 1.3 GB. The tbr_irc shell took 51 minutes and 3.2 GB, almost all of it for
-the word-level model of the rest of the unit (12.7 MB of Verilog), and each
-part of tbr_irc would take about as long. That is why no part of tbr_irc
+the word-level model of the rest of the unit (12.7 MB of Verilog). Every
+part of tbr_irc carries the same model, so we expect each to take about as
+long. That is why no part of tbr_irc
 has run the top-level test yet.
 
 Note that ``smoke`` sends one irc=0 symbol. In tbr_irc it exercises the
-direct group path, RE pairing, both buffers and the factor on a zero
-covariance, and leaves the group multiplier, the column issue and
-collection and every whitened value unused. ``irc_interferer`` covers them.
+direct group path, RE pairing and both buffers, and it runs the factor,
+whose result an irc=0 group does not use. The group multiplier, the column
+issue and collection and every whitened value stay unused. ``irc_interferer`` covers them.
 ``GATE_TEST`` takes a list of tests that share one build for this
 (``GATE_TEST="smoke irc_interferer"``), but no irc test has run at gate
 level yet.
+
+``tbr_irc_scale`` has not been synthesized for this, so neither check has
+run on it, and its size is not known. No top-level run of a part has
+failed. The top-level test has not run on the parts of tbr_irc, for the
+reason above, nor on ``tbr_qr_scale``, ``tbr_qr_pivot`` and ``tbr_qr_out``.
 
 
 Not run
@@ -922,4 +933,7 @@ Not run
 - ``make gate-check`` and ``make gate-smoke`` on the whole netlists of
   tbr_irc and tbr_qr. Both run by parts, as described under gate-level
   simulation.
+- ``make gate-check`` on ``tbr_irc_scale``, and ``make gate-smoke`` on the
+  parts of tbr_irc and on those of tbr_qr marked as not run there.
+- Any irc=1 test at gate level.
 - ``make gate-smoke UNIT=tbr_srch`` to its end.

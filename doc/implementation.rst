@@ -870,11 +870,11 @@ Netlist             Cells                 Check    ``+no_reset``         Top-lev
 ``tbr_irc_scale``                         not run  not run               not run
 ``tbr_irc_apply``   155,570               pass     fail, cycle 0         not run
 ``tbr_qr``          1,604 and 9 macros    pass     fail, every cycle     pass, 736 cycles
-``tbr_qr_scale``    55,626                pass     fail, every cycle     not run
+``tbr_qr_scale``    55,626                pass     fail, every cycle     pass, 736 cycles
 ``tbr_qr_step``     2,454                 pass     fail, every cycle     pass, 736 cycles
-``tbr_qr_pivot``    26,692 and 6 macros   pass     fail, every cycle     not run
+``tbr_qr_pivot``    26,692 and 6 macros   pass     fail, every cycle     pass, 736 cycles
 ``tbr_qr_cordic``   4,470                 pass     pass, see below       pass, 736 cycles
-``tbr_qr_out``      35,217                pass     fail, cycles 0 to 4   not run
+``tbr_qr_out``      35,217                pass     fail, cycles 0 to 4   pass, 736 cycles
 ==================  ====================  =======  ====================  ================
 
 The part testbenches are ``syn/<part>_gate_tb.sv``, and the shells use the
@@ -902,7 +902,7 @@ make it fail.
 Icarus took at most 2.0 GB per check, for the 155,570 cells of
 ``tbr_irc_apply`` (13 KB per cell). Every passing top-level run takes
 736 cycles and compares every output beat with the model's. The tbr_qr
-runs took 6 to 8 minutes each to build and run, with Verilator at up to
+runs took 3 to 8 minutes each to build and run, with Verilator at up to
 1.3 GB. The tbr_irc shell took 51 minutes and 3.2 GB, almost all of it for
 the word-level model of the rest of the unit (12.7 MB of Verilog). Every
 part of tbr_irc carries the same model, so we expect each to take about as
@@ -918,9 +918,8 @@ issue and collection and every whitened value stay unused. ``irc_interferer`` co
 level yet.
 
 ``tbr_irc_scale`` has not been synthesized for this, so neither check has
-run on it, and its size is not known. No top-level run of a part has
-failed. The top-level test has not run on the parts of tbr_irc, for the
-reason above, nor on ``tbr_qr_scale``, ``tbr_qr_pivot`` and ``tbr_qr_out``.
+run on it, and its size is not known. No top-level run has failed. The
+top-level test has not run on the parts of tbr_irc, for the reason above.
 
 
 Not run
@@ -934,6 +933,6 @@ Not run
   tbr_irc and tbr_qr. Both run by parts, as described under gate-level
   simulation.
 - ``make gate-check`` on ``tbr_irc_scale``, and ``make gate-smoke`` on the
-  parts of tbr_irc and on those of tbr_qr marked as not run there.
+  parts of tbr_irc.
 - Any irc=1 test at gate level.
 - ``make gate-smoke UNIT=tbr_srch`` to its end.

@@ -93,7 +93,7 @@ the mutant builds and repeated runs cheap.
 | `make synth` | The whole large build synthesized unit by unit, linked and timed at both corners (`make synth-abstract` and `make synth-link` run its steps alone) |
 | `make synth-unit UNIT=...` | One unit of the large build synthesized and timed |
 | `make pnr UNIT=...`, `make pnr-parts UNIT=...` | One unit of the small build, or its parts, through detailed routing |
-| `make gate-check UNIT=...`, `make gate-smoke UNIT=...` | One unit's small-build netlist from X through reset, or in place of its RTL in the top-level `smoke` test |
+| `make gate-check UNIT=...`, `make gate-smoke UNIT=...` | One unit's small-build netlist from X through reset, or in place of its RTL in the top-level `smoke` test (`PART=...` for a part of tbr_irc or tbr_qr) |
 
 `doc/implementation.rst` describes the flow targets and their results.
 
@@ -149,8 +149,8 @@ reorder, wait and tag buffers on fakeregfile macros.
 - `make test-long` ran whole on this release, 15 passed and 0 failed in 20 minutes with `JOBS=2`.
 - `make synth-link` timed the linked large build with the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists. The other units were linked with their real logic. `make synth` has not run as one target, and its wall time is not measured.
 - `make pnr` routed tbr_cmd and tbr_egr. tbr_disp routed with every net wired and no DRC marker, but misses hold at the fast corner by 9 ps on its first attempt, from a queue read pointer into a RAM macro's address pin. tbr_ing had not finished routing. tbr_llr (60,006 cells) and tbr_rot (76,763) are past the 40,000-cell guide and have no parts or size parameter for a reduced layout. tbr_srch and tbr_irc have their parts defined for `make pnr-parts`, which has not run. tbr_qr has not been laid out.
-- `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr. It has not run on tbr_irc (its 1.08 million cells do not fit Icarus here) or on tbr_qr.
-- `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp and tbr_llr. On tbr_rot it fails in Verilator, while the same netlist matches the RTL record for record in Icarus Verilog (see the known issues). It did not finish on tbr_srch within the test time limit and was not run on tbr_irc and tbr_qr. The whole small-build netlist has not been simulated.
+- `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr. tbr_irc (1.08 million cells) and tbr_qr are too large to simulate whole here and are checked by parts (`PART=...`), each part with the rest of its unit at RTL level. It passes on the shells of both units, on the factor, first step, lane and vector multiplier of tbr_irc, and on the scaling, first step, pivot, CORDIC stage and output stage of tbr_qr. It has not run on the row scaling of tbr_irc (`tbr_irc_scale`).
+- `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp and tbr_llr. On tbr_rot it fails in Verilator, while the same netlist matches the RTL record for record in Icarus Verilog (see the known issues). It did not finish on tbr_srch within the test time limit. By parts it passes on the shells of both units and every part of tbr_qr, and has not run on the parts of tbr_irc. The whole small-build netlist has not been simulated.
 - `make accuracy` ran on the model of this release.
 
 ## Known issues
@@ -158,7 +158,7 @@ reorder, wait and tag buffers on fakeregfile macros.
 - `make test-qr-tiny` fails, and is listed as a known issue. A row of tbr_qr that sits a level out is scaled by four shift-and-add factors whose shifts round towards minus infinity, so on near-zero 1024-QAM channels (entries of about one input LSB) a few groups in 3,000 exceed the QR bench's forward sigma G tolerance. RTL and model agree bit for bit, and the accuracy targets hold. Carrying guard bits through the four factors would remove the bias.
 - `make gate-smoke UNIT=tbr_rot` fails in Verilator, which runs the control pipeline of the tbr_rot netlist two stages short. The same netlist matches the RTL record for record in Icarus Verilog, so the fault is taken to be a race of the cell models in Verilator's schedule. `doc/implementation.rst` has the trace.
 - Layout passes on tbr_cmd and tbr_egr only. tbr_disp misses hold at the fast corner by 9 ps after one attempt (`make pnr UNIT=tbr_disp`), and tbr_ing has not finished routing. tbr_llr and tbr_rot are past the 40,000-cell guide in the small build and need a size parameter for a reduced layout, tbr_srch and tbr_irc have their parts defined but not laid out, and tbr_qr has no layout plan yet.
-- The gate-level reset check has not run on tbr_irc and tbr_qr, and the gate-level top-level test has not run on tbr_irc and tbr_qr, nor to its end on tbr_srch, whose engine netlists ran past the test time limit.
+- tbr_irc and tbr_qr are simulated at gate level by parts only. The reset check has not run on the row scaling of tbr_irc (`tbr_irc_scale`), and the top-level test has not run on the parts of tbr_irc. A top-level build around any netlist of tbr_irc takes about 50 minutes, and `smoke` has no irc=1 symbol, so the whitening path of tbr_irc has not run at gate level. The top-level test has not run to its end on tbr_srch, whose engine netlists ran past the test time limit.
 - `make synth` has not run as one target, so its wall time against the aim of well under two hours is not measured. Its longest chain, tbr_irc with its view and the linked timing, took about 1 hour 54 minutes on a loaded machine.
 - The tbr_rot synthesis figures, and the tbr_rot netlist in the linked timing, predate the resizing of its credits and head FIFO, which adds about 3,600 flops in the large build. The head FIFO has 4 entries where 3 would do, because the count assertion of `tbr_fifo` fails lint at a depth of 2^k - 1.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).

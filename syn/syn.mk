@@ -195,20 +195,100 @@ pnr-parts:
 
 # GATE-LEVEL RESET CHECK
 # GATE_ARGS=+no_reset leaves reset deasserted, and the check must then fail.
-GATE_DIR = $(SYN_BUILD)/gate-$(UNIT)
-GATE_NETLIST = $(GATE_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v
+GATE_DIR = $(SYN_BUILD)/gate-$(GATE_TOP)$(if $(GATE_SHELL),-shell)
+GATE_NETLIST = $(GATE_DIR)/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 
-gate-netlist:
-	@mkdir -p $(GATE_DIR)
-	$(call orfs,$(GATE_DIR),$(UNIT),small) synth > $(GATE_DIR)/synth.log 2>&1 || \
-	  { tail -20 $(GATE_DIR)/synth.log; exit 1; }
+# BY PARTS
+# A unit too large to simulate whole is simulated by the netlists in
+# GATE_PARTS_<unit>, chosen so that every block of the unit is at gate level
+# in one of them. PART=<unit> takes the unit's own module with the modules in
+# GATE_BLACKBOXES_<unit> left as black boxes. PART=<part> takes one instance
+# of a part, at the path GATE_INSTANCE_<part> in the unit, with that
+# instance's parameters (GATE_PARAMS_<part>) and its own black boxes. These
+# lists are apart from the layout's, because simulator memory limits them
+# (about 13 KB a cell in Icarus), not the size of a placement.
+GATE_PARTS_tbr_irc := tbr_irc tbr_irc_factor tbr_irc_step tbr_irc_lane tbr_irc_scale tbr_irc_apply
+GATE_BLACKBOXES_tbr_irc := tbr_irc_factor tbr_irc_apply
+GATE_INSTANCE_tbr_irc_factor := u_factor
+GATE_BLACKBOXES_tbr_irc_factor := tbr_irc_step tbr_irc_scale
+# The first step has the most updates per group
+GATE_INSTANCE_tbr_irc_step := u_factor.g_step[0].u_step
+GATE_PARAMS_tbr_irc_step := STEP=0
+GATE_BLACKBOXES_tbr_irc_step := tbr_irc_lane
+GATE_INSTANCE_tbr_irc_lane := u_factor.g_step[0].u_step.g_lane[0].u_lane
+GATE_INSTANCE_tbr_irc_scale := u_factor.u_scale
+# The group path, because its side field is two bits against 212 on the RE path
+GATE_INSTANCE_tbr_irc_apply := u_group_apply
+GATE_PARAMS_tbr_irc_apply := SIDE_W=2
 
+GATE_PARTS_tbr_qr := tbr_qr tbr_qr_scale tbr_qr_step tbr_qr_pivot tbr_qr_cordic tbr_qr_out
+GATE_BLACKBOXES_tbr_qr := tbr_qr_scale tbr_qr_step tbr_qr_out
+GATE_INSTANCE_tbr_qr_scale := u_scale
+GATE_INSTANCE_tbr_qr_step := g_step[0].g_first.u_step
+GATE_PARAMS_tbr_qr_step := STEP=0
+GATE_BLACKBOXES_tbr_qr_step := tbr_qr_pivot tbr_qr_cordic
+GATE_INSTANCE_tbr_qr_pivot := g_step[0].g_first.u_step.u_pivot
+GATE_PARAMS_tbr_qr_pivot := STEP=0
+# The stage of the layout part, the widest of the array
+GATE_INSTANCE_tbr_qr_cordic := g_step[0].g_first.u_step.g_stage[44].g_chain.u_cordic
+GATE_PARAMS_tbr_qr_cordic := ROWS=6 LEVEL=3 ITER=1 IN_W=28 OUT_W=28
+GATE_INSTANCE_tbr_qr_out := u_out
+
+GATE_TOP = $(or $(PART),$(UNIT))
+GATE_SHELL = $(filter $(UNIT),$(PART))
+INSTANCE = $(GATE_INSTANCE_$(PART))
+GATE_PARAMS = $(GATE_PARAMS_$(PART))
+GATE_BLACKBOXES = $(GATE_BLACKBOXES_$(PART))
+GATE_PATH = $(UNIT)$(if $(GATE_SHELL),,.$(INSTANCE))
+GATE_RTL_FILES = $(filter-out +%,$(shell cat rtl/tbr_small.f))
+
+# Icarus cannot read our RTL, and a black box in the netlist carries every
+# local parameter of its module, which Verilator refuses. The rest of the
+# unit is therefore simulated as the flow's own front end reads it, written
+# out as word-level Verilog with one module per instance, named
+# <module>$<unit>.<path> as the netlist names its black boxes. The module
+# that the netlist replaces is dropped from it.
+GATE_SWAP = $(if $(GATE_SHELL),$(UNIT),$(PART)$$$(GATE_PATH))
+GATE_SIM_FILES = $(if $(PART),$(GATE_DIR)/netlist.v $(GATE_DIR)/unit_rtl.v,$(GATE_NETLIST))
+
+# A netlist with black boxes is flat, as the top shell is, because the flow
+# cannot weigh a black box when it keeps hierarchy. A part is mapped with its
+# unit's ABC script. The black boxes are made per instance after elaboration
+# (syn/gate_blackbox.tcl), because the flow's SYNTH_BLACKBOXES elaborates a
+# black box once and gives every instance the port widths of the first.
+gate-netlist:
+	@test -z "$(PART)" -o -n "$(filter $(PART),$(GATE_PARTS_$(UNIT)))" || \
+	  { echo "$(PART) is not in GATE_PARTS_$(UNIT)"; exit 1; }
+	@test -z "$(PART)" -o -n "$(GATE_SHELL)" -o -n "$(INSTANCE)" || \
+	  { echo "no GATE_INSTANCE_$(PART) for $(PART)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	$(call orfs,$(GATE_DIR),$(GATE_TOP),small) $(if $(filter $(UNIT),$(SYN_AREA_UNITS)),ABC_AREA=1) \
+	  $(if $(GATE_PARAMS),SYNTH_SLANG_ARGS="$(addprefix -G ,$(GATE_PARAMS))") \
+	  $(if $(GATE_BLACKBOXES),SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES= TBR_BLACKBOXES="$(GATE_BLACKBOXES)" \
+	    SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/gate_blackbox.tcl) \
+	  $(if $(PART),$(abspath $(GATE_NETLIST)),synth) > $(GATE_DIR)/synth.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/synth.log; exit 1; }
+ifneq ($(PART),)
+	cd $(GATE_DIR) && TMPDIR=/tmp $(YOSYS) -q -l unit_rtl.log -p "read_slang -D SYNTHESIS \
+	  --keep-hierarchy --compat=vcs --ignore-assertions -D TBR_BUILD_SMALL \
+	  $(addprefix $(CURDIR)/,$(GATE_RTL_FILES)) --top $(UNIT); proc; opt_clean; \
+	  bmuxmap; demuxmap; bwmuxmap; write_verilog -noattr unit_full.v"
+	GATE_SWAP='$(GATE_SWAP)' perl -0pe 's/^module \\?\Q$$ENV{GATE_SWAP}\E ?\(.*?^endmodule\n//ms or \
+	  die "no module $$ENV{GATE_SWAP}\n"' $(GATE_DIR)/unit_full.v > $(GATE_DIR)/unit_rtl.v
+	perl -pe '$(if $(GATE_BLACKBOXES),s/^(\s*\\(?:$(subst $(eval) ,|,$(GATE_BLACKBOXES)))\$$)$(GATE_TOP)\./$$1$(GATE_PATH)./)' \
+	  $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+endif
+
+# With PART set, Icarus must also report no port width mismatch, because a
+# black box of the wrong width still compiles.
 gate-check: gate-netlist
-	@test -f syn/$(UNIT)_gate_tb.sv || { echo "no gate-level testbench for $(UNIT)"; exit 1; }
-	$(IVERILOG) -g2012 -o $(GATE_DIR)/gate_tb.vvp -s $(UNIT)_gate_tb -DTBR_BUILD_SMALL \
-	  rtl/tbr_pkg.sv syn/tbr_gate_check.sv syn/$(UNIT)_gate_tb.sv syn/tbr_fakeregfile.v \
-	  $(GATE_NETLIST) $(GATE_CELLS)
+	@test -f syn/$(GATE_TOP)_gate_tb.sv || { echo "no gate-level testbench for $(GATE_TOP)"; exit 1; }
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/gate_tb.vvp -s $(GATE_TOP)_gate_tb -DTBR_BUILD_SMALL \
+	  $(addprefix -P$(GATE_TOP)_gate_tb.,$(GATE_PARAMS)) \
+	  rtl/tbr_pkg.sv syn/tbr_gate_check.sv syn/$(GATE_TOP)_gate_tb.sv syn/tbr_fakeregfile.v \
+	  $(GATE_SIM_FILES) $(GATE_CELLS) $(if $(PART),2>&1 | tee $(GATE_DIR)/gate_compile.log; \
+	  test $${PIPESTATUS[0]} = 0 && ! grep "port.*expects" $(GATE_DIR)/gate_compile.log)
 	$(VVP) -n $(GATE_DIR)/gate_tb.vvp $(GATE_ARGS) | tee $(GATE_DIR)/gate_check.log
 	@grep -qx "GATE CHECK PASSED" $(GATE_DIR)/gate_check.log
 
@@ -217,28 +297,39 @@ gate-check: gate-netlist
 # build's top-level testbench, which runs GATE_TEST against the model. The
 # netlist keeps the RTL's port names as flat vectors, so the top's by-name
 # connections still bind, and its inner modules carry their instance path in
-# their names, so they never clash with the RTL's.
+# their names, so they never clash with the RTL's. With PART set, the unit is
+# simulated as for the reset check, and a part's netlist takes the name of
+# the module it replaces, so that no other instance of the part binds to it.
+# GATE_TEST can list several tests, which then share one build.
 GATE_TEST ?= smoke
-GATE_SMOKE_DIR = $(BUILD)/gate-smoke/$(UNIT)
+GATE_SMOKE_DIR = $(BUILD)/gate-smoke/$(patsubst gate-%,%,$(notdir $(GATE_DIR)))
 # The platform's flop models race in Verilator, so our own flop models stand
 # in for its sequential cells here (see syn/tbr_gate_flops.sv).
 GATE_SMOKE_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) syn/tbr_gate_flops.sv
 GATE_DEFINE = TBR_GATE_$(shell echo $(UNIT) | tr a-z A-Z)
+GATE_SMOKE_FILES = $(if $(PART),$(if $(GATE_SHELL),$(GATE_DIR),$(GATE_SMOKE_DIR))/netlist.v \
+  $(GATE_DIR)/unit_rtl.v,$(GATE_NETLIST))
 
 # The log is line buffered, so a run stopped by TEST_TIMEOUT still shows what
 # it printed.
-
 gate-smoke: gate-netlist $(BUILD)/tb/libtbc.a
 	@mkdir -p $(GATE_SMOKE_DIR)
 	grep -vx rtl/$(UNIT).sv rtl/tbr_small.f > $(GATE_SMOKE_DIR)/files.f
+ifneq ($(PART),$(GATE_SHELL))
+	GATE_SWAP='$(GATE_SWAP)' perl -pe 's/^module $(PART)\(/module \\$$ENV{GATE_SWAP} (/' \
+	  $(GATE_DIR)/netlist.v > $(GATE_SMOKE_DIR)/netlist.v
+endif
 	rm -f $(GATE_SMOKE_DIR)/Vtbr_tb
 	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(GATE_SMOKE_DIR) --top-module tbr_tb \
 	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" -D$(GATE_DEFINE) \
-	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_NETLIST) syn/tbr_fakeregfile.v $(GATE_SMOKE_CELLS) \
+	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_SMOKE_FILES) syn/tbr_fakeregfile.v $(GATE_SMOKE_CELLS) \
 	  -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv -o Vtbr_tb > $(GATE_SMOKE_DIR)/build.log 2>&1 || \
 	  { grep -m20 '%Error' $(GATE_SMOKE_DIR)/build.log; tail -5 $(GATE_SMOKE_DIR)/build.log; exit 1; }
-	timeout $(TEST_TIMEOUT) stdbuf -oL -eL $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$(GATE_TEST) +verilator+rand+reset+2 \
-	  > $(GATE_SMOKE_DIR)/$(GATE_TEST).log 2>&1 || true
-	@grep -m5 "^TEST \|^ERROR\|%Error" $(GATE_SMOKE_DIR)/$(GATE_TEST).log || \
-	  echo "no verdict in $(GATE_SMOKE_DIR)/$(GATE_TEST).log"
-	@grep -q "^TEST PASSED" $(GATE_SMOKE_DIR)/$(GATE_TEST).log
+	@for test in $(GATE_TEST); do \
+	  echo "timeout $(TEST_TIMEOUT) $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$$test +verilator+rand+reset+2"; \
+	  timeout $(TEST_TIMEOUT) stdbuf -oL -eL $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$$test +verilator+rand+reset+2 \
+	    > $(GATE_SMOKE_DIR)/$$test.log 2>&1; \
+	  grep -m5 "^TEST \|^ERROR\|%Error" $(GATE_SMOKE_DIR)/$$test.log || \
+	    echo "no verdict in $(GATE_SMOKE_DIR)/$$test.log"; \
+	done
+	@for test in $(GATE_TEST); do grep -q "^TEST PASSED" $(GATE_SMOKE_DIR)/$$test.log || exit 1; done

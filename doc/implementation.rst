@@ -950,16 +950,10 @@ Not run
 - ``make synth-unit UNIT=tbr_rot`` on the resized credits and head FIFO.
 - ``make pnr`` on tbr_llr, tbr_rot and tbr_qr, and ``make pnr-parts`` on
   tbr_srch and tbr_irc. ``make pnr UNIT=tbr_ing`` to its end.
-<<<<<<< HEAD
-- ``make gate-check`` on tbr_irc and tbr_qr, and ``make gate-smoke`` on
-  tbr_irc and tbr_qr, as described under gate-level simulation.
-- ``make gate-smoke UNIT=tbr_srch`` with the flop models.
-=======
 - ``make gate-check`` and ``make gate-smoke`` on the whole netlists of
   tbr_irc and tbr_qr. Both run by parts, as described under gate-level
   simulation.
 - ``make gate-check`` on ``tbr_irc_scale``, and ``make gate-smoke`` on the
   parts of tbr_irc.
 - Any irc=1 test at gate level.
-- ``make gate-smoke UNIT=tbr_srch`` to its end.
->>>>>>> gpart
+- ``make gate-smoke UNIT=tbr_srch`` with the flop models.

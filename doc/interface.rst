@@ -394,6 +394,14 @@ Writing 1 to bit c of ``ABORT`` aborts carrier c:
   abort flag set, the open symbol in ``TUSER[3:0]`` and zero in the other
   ``TUSER`` fields closes it.
 
+A beat of carrier c that is already presented (``TVALID`` high) when the
+abort takes effect is not discarded. It stays on the bus until it is
+accepted, as the output stability rule requires, and its REs leave and are
+counted. Unless it carries TLAST, that beat opened or kept open the output
+packet, and the abort beat follows it to close the packet. ``ABORT`` bit c
+reads 1 until both beats have gone, which can be long after the write while
+the sink holds ``TREADY`` low.
+
 Carrier c's output thus holds a prefix of the expected REs, in order, and
 then at most one abort beat. Its RE-level counters count exactly the REs that
 left. The other carrier is neither stalled nor altered, and its output is

@@ -281,11 +281,16 @@ logs, for example ``abort.large``.
        symbol's first output beat, and a queued 600-RE descriptor closed
        out whole by a header that skips it, with the sink held. In the large
        build a carrier 1 packet waits behind the stall and must come out
-       whole. The abort must finish with the sink still held when no output
-       packet is open, ``TREADY`` must return within 5,000 cycles, carrier 0
-       must send nothing of its old jobs where the sink was held and a
-       prefix with at most one abort beat otherwise, the truncation or the
-       skip must be its only framing error, and a new job must follow
+       whole. Where the sink is held and no carrier 0 beat is presented in
+       the cycle the ``ABORT`` write completes, the abort must finish with
+       the sink still held and nothing of the old jobs may leave. Where a
+       beat is presented, ``ABORT`` must read 1 and cause 6 stay clear while
+       the sink is held, and once it returns that beat must leave unchanged,
+       followed by one abort beat if it left the packet open and by nothing
+       else of the old jobs. ``TREADY`` must return within 5,000 cycles, the
+       output with the sink running must be a prefix with at most one abort
+       beat, the truncation or the skip must be its only framing error, and a
+       new job must follow
    * - ``abort_strobe``
      - both
      - ``ABORT`` writes with output of every carrier in flight: data zero,

@@ -285,6 +285,8 @@ module tbr_tb;
   longint out_bytes = 0;
   int abort_beats[CARRIERS];
   int cut_beats[CARRIERS];
+  bit abort_offered[CARRIERS];  // carrier's beat on the bus as ABORT was written
+  beat_s abort_offered_beat[CARRIERS];
   bit re_count_check = 1'b1;  // cleared by tests that clear counters
 
   // tbr_llr figures, kept by tbr_llr_watch
@@ -594,6 +596,13 @@ module tbr_tb;
         if (slverr != int'(pslverr))
           error($sformatf("ABORT write PSLVERR %0d, model %0d", pslverr, slverr));
         for (int c = 0; c < CARRIERS; c++) if (pwdata[c] && pstrb[0]) aborted[c] = 1'b1;
+        for (int c = 0; c < CARRIERS; c++) begin
+          abort_offered[c] = m_tvalid && int'(m_tid) == c;
+          abort_offered_beat[c].data = m_tdata;
+          abort_offered_beat[c].keep = m_tkeep;
+          abort_offered_beat[c].last = m_tlast;
+          abort_offered_beat[c].user = m_tuser;
+        end
         apb_last_rdata  = 0;
         apb_last_slverr = pslverr;
         apb_done_count++;

@@ -2156,8 +2156,11 @@ endtask
 // out a whole queued descriptor that a later header skips, with the sink held.
 // In the large build a carrier 1 packet waits behind the stall and must come
 // out whole. The aborted carrier must send a prefix of its output with at most
-// one abort beat, and nothing at all where the sink was held, and must then
-// take a new job. The truncation or the skip is its only framing error.
+// one abort beat, and must then take a new job. The truncation or the skip is
+// its only framing error. Where the sink was held nothing may leave, except a
+// beat already presented at the abort. That beat must leave unchanged once the
+// sink returns, followed by the abort beat if it left the packet open, and the
+// abort finishes only after both.
 localparam int CLOSEOUT_TRUNCATED = 0;
 localparam int CLOSEOUT_RUNNING = 1;
 localparam int CLOSEOUT_SKIPPED = 2;
@@ -2168,8 +2171,10 @@ localparam int CLOSEOUT_RESUME = 5000;
 task automatic closeout_abort_case(input int how, input int symbol);
   int other = CARRIERS - 1;
   int framing_start[CARRIERS], framing_end[CARRIERS];
-  int value, low = 0, headers, recorded_at, res_in, beats_in;
+  int value, low = 0, headers, recorded_at, res_in, beats_in, next;
   bit held = how != CLOSEOUT_RUNNING;
+  bit offered;
+  beat_s presented;
   desc_s a = make_desc(symbol, CLOSEOUT_RE, 1, 2, 2, 4);
   desc_s b = make_desc(symbol + 1, 16, 1, 2, 4, 4);
   desc_s e = make_desc(symbol + 2, 16, 1, 2, 4, 4);
@@ -2204,6 +2209,18 @@ task automatic closeout_abort_case(input int how, input int symbol);
            out_beats[0] - beats_in);
   recorded_at = recorded[0].size();
   apb_write(tb_reg_addr("ABORT", 0), 1);
+  offered = held && abort_offered[0];
+  presented = abort_offered_beat[0];
+  if (offered) $display("case %0d: beat presented at the abort: %s", how, beat_text(presented));
+
+  // A presented beat keeps the abort in progress while the sink is held
+  if (offered) begin
+    apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+    if (!value[0]) error($sformatf("case %0d: ABORT reads 0 with the presented beat held", how));
+    apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+    if (value[6]) error($sformatf("case %0d: abort-finished cause set with the beat held", how));
+    sink_hold = 1'b0;
+  end
 
   value = 1;
   for (int k = 0; k < 4000 && value[0]; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
@@ -2222,12 +2239,28 @@ task automatic closeout_abort_case(input int how, input int symbol);
   push_ok(0, e);
   send(0, e);
   drain();
-  for (int k = recorded_at; k < recorded[0].size(); k++)
-    if (held && recorded[0][k].user[3:0] != 4'(e.symbol))
+
+  // Held sink: the presented beat, its abort beat, then the new job only
+  next = recorded_at;
+  if (offered) begin
+    if (next >= recorded[0].size() || recorded[0][next].data != presented.data ||
+        recorded[0][next].keep != presented.keep || recorded[0][next].last != presented.last ||
+        recorded[0][next].user != presented.user)
+      error($sformatf("case %0d: the beat presented at the abort did not leave first", how));
+    next++;
+    if (!presented.last) begin
+      if (next >= recorded[0].size() || !recorded[0][next].user[22])
+        error($sformatf("case %0d: no abort beat after the presented beat", how));
+      next++;
+    end
+  end
+  for (int k = next; k < recorded[0].size(); k++)
+    if (held && (recorded[0][k].user[3:0] != 4'(e.symbol) || recorded[0][k].user[22]))
       error($sformatf("case %0d: carrier 0 beat of symbol %0d after an abort with the sink held",
                       how, recorded[0][k].user[3:0]));
-  if (held && abort_beats[0] != 0)
-    error($sformatf("case %0d: %0d abort beats with no output packet open", how, abort_beats[0]));
+  if (held && abort_beats[0] != int'(offered && !presented.last))
+    error($sformatf("case %0d: %0d abort beats, %0d expected", how, abort_beats[0],
+                    int'(offered && !presented.last)));
   if (abort_beats[0] > 1) error($sformatf("case %0d: %0d abort beats", how, abort_beats[0]));
   check_last_sizes(0, '{packet_bytes_of(e)});
   if (other != 0) check_last_sizes(other, '{packet_bytes_of(f)});

@@ -992,6 +992,18 @@ section requires those REs to be discarded and the abort to finish without
 the sink. The run also leaves cause 6 set after the test had cleared it,
 because the abort finishes only after the sink returns.
 
+The test was at fault there, not the design. The beat that left was
+already presented with ``TREADY`` low when the abort took effect, and the
+output stability rule forbids withdrawing it. The Abort section of the
+interface note now says that such a beat stays until it is accepted and
+that the abort beat then closes its packet, and the test checks that rule.
+In the third case a beat of carrier 0 (the first full beat of erased REs of the
+skipped symbol) was presented at the write on both builds. With the
+amended test ``abort_closeout`` passed on the small build in 2,099 cycles
+and 2 CPU seconds and on the large build in 2,957 cycles and 13 CPU
+seconds, on the ``COVERAGE=0`` testbenches. ``abort`` and ``abort_header``
+still passed on the small build, in 1 and 3 CPU seconds.
+
 The checks of ``cnt_clear_carrier`` now sit in a task that ``cnt_clear_rank``
 and ``irq_lag`` share. ``cnt_clear_carrier`` passed on both builds after
 that change, in 4 CPU seconds on the small build and 59 on the large one.

@@ -166,7 +166,6 @@ reorder, wait and tag buffers on fakeregfile macros.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_pivot bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (203 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.
-- `abort_closeout` fails on both builds, and is listed as a known issue. An abort that arrives while a queued descriptor skipped by a later header is being closed out with erased REs does not finish while the output sink is held, although no output packet of the carrier is open, and once the sink returns erased REs of the skipped descriptor leave after the abort, followed by an abort beat. The same abort during the close-out of a truncated symbol behaves as specified.
 - The QR bench's forward error bounds for R and G include the conditioning of the rows above, a widening made after seed 55 exceeded the previous bound while the backward error check passed.
 - The engine proofs are bounded (20 cycles in the small build, 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (16 and 12 cycles) and the tbr_ing progress proof (40 cycles, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 minutes each against a one-minute guide, mostly in Verilator compilation.

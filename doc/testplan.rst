@@ -281,11 +281,16 @@ logs, for example ``abort.large``.
        symbol's first output beat, and a queued 600-RE descriptor closed
        out whole by a header that skips it, with the sink held. In the large
        build a carrier 1 packet waits behind the stall and must come out
-       whole. The abort must finish with the sink still held when no output
-       packet is open, ``TREADY`` must return within 5,000 cycles, carrier 0
-       must send nothing of its old jobs where the sink was held and a
-       prefix with at most one abort beat otherwise, the truncation or the
-       skip must be its only framing error, and a new job must follow
+       whole. Where the sink is held and no carrier 0 beat is presented in
+       the cycle the ``ABORT`` write completes, the abort must finish with
+       the sink still held and nothing of the old jobs may leave. Where a
+       beat is presented, ``ABORT`` must read 1 and cause 6 stay clear while
+       the sink is held, and once it returns that beat must leave unchanged,
+       followed by one abort beat if it left the packet open and by nothing
+       else of the old jobs. ``TREADY`` must return within 5,000 cycles, the
+       output with the sink running must be a prefix with at most one abort
+       beat, the truncation or the skip must be its only framing error, and a
+       new job must follow
    * - ``abort_strobe``
      - both
      - ``ABORT`` writes with output of every carrier in flight: data zero,
@@ -986,6 +991,18 @@ skipped descriptor leaves, and an abort beat closes its packet. The interface no
 section requires those REs to be discarded and the abort to finish without
 the sink. The run also leaves cause 6 set after the test had cleared it,
 because the abort finishes only after the sink returns.
+
+The test was at fault there, not the design. The beat that left was
+already presented with ``TREADY`` low when the abort took effect, and the
+output stability rule forbids withdrawing it. The Abort section of the
+interface note now says that such a beat stays until it is accepted and
+that the abort beat then closes its packet, and the test checks that rule.
+In the third case a beat of carrier 0 (the first full beat of erased REs of the
+skipped symbol) was presented at the write on both builds. With the
+amended test ``abort_closeout`` passed on the small build in 2,099 cycles
+and 2 CPU seconds and on the large build in 2,957 cycles and 13 CPU
+seconds, on the ``COVERAGE=0`` testbenches. ``abort`` and ``abort_header``
+still passed on the small build, in 1 and 3 CPU seconds.
 
 The checks of ``cnt_clear_carrier`` now sit in a task that ``cnt_clear_rank``
 and ``irq_lag`` share. ``cnt_clear_carrier`` passed on both builds after

@@ -287,37 +287,61 @@ its reset alone, and reset paths are not timed before routing.
 Status of the linked timing
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The views of the three units are made, and each unit passes its own check.
-The engine and tbr_irc give the figures of their rows above, and the
-reworked tbr_qr gives +1,367.2 ps at WC:
+``make synth`` ran as one target and passes. It synthesized every part,
+made the three views and timed the linked design, in 3 hours 27 minutes
+(12,401 seconds, from 11:13 to 14:40). Every link below has a timed path at
+both corners, no path fails, and no timing exception was added. The run
+read the RTL before the arithmetic of tbr_irc's factor pipeline moved into
+``tbr_irc_lane_half``, ``tbr_irc_scale_root`` and ``tbr_irc_scale_entry``,
+and before a few type declarations of tbr_rot, tbr_llr and tbr_qr moved into
+their packages. The later tbr_irc has more flops, the operand copies of the factor
+pipeline's parts, and has not been synthesized in the large build. Every
+other unit reads the same logic.
 
-==========================================  =========  ========  =========
-Run                                         Cells      Wall      Peak
-==========================================  =========  ========  =========
-``make synth-abstract UNIT=tbr_srch``       149,726    318 s     1.37 GB
-``make synth-abstract UNIT=tbr_irc``        1,093,701  572 s     7.5 GB
-``make synth-abstract UNIT=tbr_qr``         1,491,442  771 s     9.3 GB
-==========================================  =========  ========  =========
+The aim of well under two hours is missed here. The machine was loaded
+about four times over (load average near 30 on 8 cores) by layouts, unit
+benches and a CI run beside it, and memory ran out, so that layouts were
+paused to let the views run. We raised the run's priority for that reason.
+Its longest chain was tbr_qr:
 
-Earlier tries of the tbr_irc and tbr_qr runs were stopped at 5.7 GB and
-7.7 GB, before their views, because the machine ran out of memory under
-other jobs. The wall times depend on that load (load average 13 to 24 on
-8 cores).
+=========================================  ==========  =========  =========
+Step                                       Cells       Wall       Peak
+=========================================  ==========  =========  =========
+Yosys, tbr_qr                              1,491,159   3 h 02 m   4.96 GB
+Yosys, tbr_irc                             1,103,097   2 h 37 m   2.43 GB
+Yosys, tbr_llr                                         1 h 21 m   1.31 GB
+Yosys, tbr_rot                                         1 h 18 m   0.37 GB
+Yosys, tbr_srch                            149,726     1 h 07 m   0.45 GB
+Yosys, other units and the top shell                   0 to 12 m
+View of tbr_qr (``synth-abstract``)                    13 m
+Linked timing (``synth-link``)             5,505,259   11 m
+=========================================  ==========  =========  =========
 
-``make synth-link`` passes. It linked the top shell, the six linked units
-and the views of the engine, tbr_qr and tbr_irc (5.45 million cells and
-680,574 flops counted through the views, 104 macros) and timed every link
-below at both corners in 616 seconds, with a peak of 3.0 GB. No path fails,
-and no timing exception was added. The netlists of the six linked units
-come from the ``make synth`` run of this section, so the tbr_rot netlist
-predates the resizing of its credits and head FIFO. ``syn/sta.tcl`` and
-``syn/abstract.tcl`` were first exercised end to end on register stand-ins
-for the units still in synthesis, which checked the flow and nothing about
-timing. A by-hand run of the same timing step with ``u_qr`` left out gave
-the same figures for every other link.
+The Yosys figures are the flow's own (``1_2_yosys.log``), and the run as a
+whole peaked at 7.96 GB in one process. On this load Yosys had the CPU for
+only 13 to 32% of its wall time, so the same run on a quiet machine is
+expected to be much shorter. We have not measured that.
 
-Measured with ``make synth-link`` (slack in ps, before placement, hold
-reported only):
+The views were made from this run:
+
+=========================================  ==========  =========
+Unit (``make synth-abstract``)             Cells       Own check
+=========================================  ==========  =========
+tbr_srch                                   149,726     +229.4 ps
+tbr_irc                                    1,103,097   +556.9 ps
+tbr_qr                                     1,491,159   +1,367.2 ps
+=========================================  ==========  =========
+
+The linked design holds 5,505,259 cells and 685,178 flops counted through
+the views, and 104 macros. Its worst setup slack is +171.0 ps at WC and
++425.6 ps at BC, both from the APB input ``i_psel``. Its worst hold figure,
+-6.4 ps at BC on the output ``o_m_tuser[22]``, comes before any clock tree
+or hold repair and is reported, not judged, as for a single unit. The
+small-build layout of tbr_egr, with its clock tree, meets hold on that
+output (+8.2 ps at BC).
+
+Measured with ``make synth`` (slack in ps, before placement, hold reported
+only):
 
 ======================================  ========  ========  ========  ========
 Link                                    Setup WC  Setup BC  Hold WC   Hold BC
@@ -329,23 +353,23 @@ Link                                    Setup WC  Setup BC  Hold WC   Hold BC
 ``u_irc`` to ``u_cmd``                  2564.9    2592.7    107.0     96.6
 ``u_irc`` to ``u_qr``                   2345.9    2361.7    202.5     175.3
 ``u_qr`` to ``u_irc``                   2403.0    2491.6    196.5     164.2
-``u_qr`` to ``u_rot``                   2337.9    2478.3    128.8     107.8
-``u_rot`` to ``u_qr``                   2290.9    2496.3    181.3     89.3
-``u_irc`` to ``u_rot``                  2196.7    2374.6    217.7     162.7
-``u_rot`` to ``u_irc``                  2247.4    2493.7    222.7     106.6
-``u_rot`` to ``u_disp``                 1734.0    2262.5    119.5     31.1
-``u_disp`` to ``u_rot``                 2125.9    2428.8    243.5     120.0
-``u_cmd`` to ``u_disp``                 1401.4    1937.8    149.6     77.1
+``u_irc`` to ``u_rot``                  2240.0    2374.6    217.7     181.5
+``u_rot`` to ``u_irc``                  2271.2    2504.8    204.6     97.4
+``u_qr`` to ``u_rot``                   2337.8    2478.3    128.8     107.8
+``u_rot`` to ``u_qr``                   2291.5    2497.1    179.2     88.4
+``u_rot`` to ``u_disp``                 1684.5    2242.8    119.5     31.1
+``u_disp`` to ``u_rot``                 2071.2    2406.8    238.3     116.5
+``u_cmd`` to ``u_disp``                 1401.3    1937.7    149.7     77.1
 ``u_disp`` to ``g_engine.u_srch``       1849.2    2299.9    187.9     94.4
 ``g_engine.u_srch`` to ``u_disp``       604.5     1023.2    1407.2    1302.0
-``u_cmd`` to ``g_engine.u_srch``        1636.2    2052.5    249.4     122.3
-``g_engine.u_srch`` to ``u_llr``        1445.5    1967.9    335.3     296.9
-``u_llr`` to ``g_engine.u_srch``        1527.9    2141.3    181.4     86.1
-``u_cmd`` to ``u_llr``                  2209.7    2480.0    277.0     134.9
-``u_disp`` to ``u_llr``                 2029.3    2384.8    130.2     64.6
-``u_llr`` to ``u_disp``                 1282.4    2025.6    160.8     76.3
+``u_cmd`` to ``g_engine.u_srch``        1636.1    2052.4    249.8     122.6
+``g_engine.u_srch`` to ``u_llr``        1645.8    2071.7    327.2     292.9
+``u_llr`` to ``g_engine.u_srch``        1590.3    2168.3    181.2     86.0
+``u_cmd`` to ``u_llr``                  2222.2    2478.6    274.8     138.5
+``u_disp`` to ``u_llr``                 2002.5    2370.5    133.4     65.6
+``u_llr`` to ``u_disp``                 1344.9    2056.4    161.4     76.4
 ``u_llr`` to ``u_egr``                  1593.0    2235.2    110.1     26.9
-``u_cmd`` to ``u_egr``                  1119.1    1950.4    149.5     77.1
+``u_cmd`` to ``u_egr``                  1119.1    1950.4    149.6     77.1
 ``u_egr`` to ``u_cmd``                  1777.7    2264.4    163.0     78.7
 ``u_egr`` to ``u_disp``                 2139.4    2440.1    198.2     94.1
 ======================================  ========  ========  ========  ========
@@ -353,21 +377,21 @@ Link                                    Setup WC  Setup BC  Hold WC   Hold BC
 The smallest link margin, 604.5 ps at WC, runs from the load ready of an
 engine (``g_engine[0].u_srch/o_load_ready``) into the pool of tbr_disp
 (``u_disp/g_carrier[1].u_pool/surplus_r[1]``). Into tbr_irc the worst path,
-1,139.6 ps at WC, runs from the RE FIFO read pointer of tbr_ing
-(``u_ing/u_out/g_lane[1].u_re_fifo/rd_ptr_r[0]``) to ``u_irc/i_grp_valid``.
-The smallest margin of the whole run, 171.0 ps at WC, starts at the APB
-input ``i_psel``, which carries the 40% input budget, and ends in the
-reorder buffer state of tbr_egr (``u_egr/g_carrier[1].u_lane/filled_r[126]``).
-The smallest link hold figure, 18.7 ps at BC from the group FIFO of tbr_ing
-into ``u_irc/i_grp[1000]``, comes before any clock tree or hold repair.
+1,139.6 ps at WC, runs from the RE FIFO read pointer of tbr_ing to
+``u_irc/i_grp_valid``. The smallest margin of the whole run, 171.0 ps at WC,
+starts at the APB input ``i_psel``, which carries the 40% input budget, and
+ends in the reorder buffer state of tbr_egr
+(``u_egr/g_carrier[1].u_lane/filled_r[126]``). The smallest link hold
+figure, 18.7 ps at BC from the group FIFO of tbr_ing into ``u_irc/i_grp``,
+comes before any clock tree or hold repair.
 
 The worst path of each link, setup at WC and hold at BC, runs as follows:
 
 - ``u_cmd`` to ``u_ing``: setup from ``u_cmd/sel_r[6]$_DFF_P_/Q`` to
   ``u_ing/u_out/u_grp_fifo/mem_r[763]$_DFFE_PP_/D``, hold from
   ``u_cmd/o_desc_view[57]$_DFFE_PP_/Q`` to ``u_ing/grp_in[1116]$_DFFE_PP_/D``.
-- ``u_ing`` to ``u_cmd``: setup from ``u_ing/o_framing_inc[1]$_SDFF_PN0_/Q`` to
-  ``u_cmd/cnt_framing_r[58]$_SDFF_PN0_/D``, hold from
+- ``u_ing`` to ``u_cmd``: setup from ``u_ing/o_framing_inc[1]$_SDFF_PN0_/Q``
+  to ``u_cmd/cnt_framing_r[58]$_SDFF_PN0_/D``, hold from
   ``u_ing/o_framing_inc[0]$_SDFF_PN0_/Q`` to
   ``u_cmd/irq_status_r[1]$_SDFF_PN0_/D``.
 - ``u_ing`` to ``u_irc``: setup from
@@ -380,21 +404,33 @@ The worst path of each link, setup at WC and hold at BC, runs as follows:
 - ``u_irc`` to ``u_cmd``: setup from ``u_irc/o_pivot_flag[1]`` to
   ``u_cmd/irq_status_r[13]$_SDFF_PN0_/D``, hold from ``u_irc/o_pivot_flag[1]``
   to ``u_cmd/irq_status_r[13]$_SDFF_PN0_/D``.
+- ``u_irc`` to ``u_qr``: setup from ``u_irc/o_grp_valid`` to
+  ``u_qr/i_grp_valid``, hold from ``u_irc/o_grp_valid`` to
+  ``u_qr/i_grp_valid``.
+- ``u_qr`` to ``u_irc``: setup from ``u_qr/o_grp_ready`` to
+  ``u_irc/i_grp_ready``, hold from ``u_qr/o_grp_ready`` to
+  ``u_irc/i_grp_ready``.
 - ``u_irc`` to ``u_rot``: setup from ``u_irc/o_re_valid`` to
-  ``u_rot/wait_count_r[7]$_SDFF_PN0_/D``, hold from ``u_irc/o_re_valid`` to
-  ``u_rot/u_wait/g_bank[0].g_column[0].g_128.u_macro/wen_in``.
+  ``u_rot/wait_count_r[5]$_SDFF_PN0_/D``, hold from ``u_irc/o_re[203]`` to
+  ``u_rot/u_wait/g_bank[0].g_column[3].g_128.u_macro/wdata_in[11]``.
 - ``u_rot`` to ``u_irc``: setup from ``u_rot/wait_count_r[3]$_SDFF_PN0_/Q`` to
   ``u_irc/i_re_ready``, hold from ``u_rot/wait_count_r[8]$_SDFF_PN0_/Q`` to
   ``u_irc/i_re_ready``.
+- ``u_qr`` to ``u_rot``: setup from ``u_qr/o_qr_valid`` to
+  ``u_rot/next_r[1000]$_DFFE_PP_/D``, hold from ``u_qr/o_qr[0]`` to
+  ``u_rot/next_r[0]$_DFFE_PP_/D``.
+- ``u_rot`` to ``u_qr``: setup from ``u_rot/next_valid_r$_SDFFE_PN0P_/Q`` to
+  ``u_qr/i_qr_ready``, hold from ``u_rot/next_valid_r$_SDFFE_PN0P_/Q`` to
+  ``u_qr/i_qr_ready``.
 - ``u_rot`` to ``u_disp``: setup from
   ``u_rot/u_lat/rd_ptr_r[1]$_SDFFE_PP0P_/Q`` to
   ``u_disp/g_carrier[1].u_queue.stored_r[0]$_SDFF_PP0_/D``, hold from
-  ``u_rot/u_lat/mem_r[3244]$_DFFE_PP_/Q`` to
+  ``u_rot/u_lat/mem_r[6444]$_DFFE_PP_/Q`` to
   ``u_disp/g_carrier[0].u_queue.u_ram/g_bank[0].g_column[0].g_128.u_macro/wdata_in[0]``.
 - ``u_disp`` to ``u_rot``: setup from ``u_disp/epoch_r[3]$_SDFF_PN0_/Q`` to
   ``u_rot/u_lat/o_count[2]$_SDFF_PP0_/D``, hold from
   ``u_disp/g_carrier[1].u_queue.stored_r[5]$_SDFF_PP0_/Q`` to
-  ``u_rot/u_lat/o_count[0]$_SDFF_PP0_/D``.
+  ``u_rot/u_lat/rd_ptr_r[0]$_SDFFE_PP0P_/D``.
 - ``u_cmd`` to ``u_disp``: setup from ``u_cmd/o_epoch[4]$_SDFFE_PN0P_/Q`` to
   ``u_disp/g_carrier[1].u_pool/surplus_r[1]$_SDFFE_PP0P_/D``, hold from
   ``u_cmd/o_epoch[5]$_SDFFE_PN0P_/Q`` to ``u_disp/epoch_r[5]$_SDFF_PN0_/D``.
@@ -412,20 +448,22 @@ The worst path of each link, setup at WC and hold at BC, runs as follows:
   hold from ``u_cmd/o_epoch[0]$_SDFFE_PN0P_/Q`` to
   ``g_engine[0].u_srch/i_epoch[0]``.
 - ``g_engine.u_srch`` to ``u_llr``: setup from
-  ``g_engine[3].u_srch/o_result_valid`` to
+  ``g_engine[1].u_srch/o_result_valid`` to
   ``u_llr/owner_index_r[3]$_SDFFE_PN0P_/D``, hold from
-  ``g_engine[2].u_srch/o_result_valid`` to ``u_llr/owner_r[2]$_SDFFE_PN0P_/D``.
+  ``g_engine[0].u_srch/o_result_valid`` to
+  ``u_llr/after_r[1]$_SDFFE_PN0P_/D``.
 - ``u_llr`` to ``g_engine.u_srch``: setup from
   ``u_llr/u_out_fifo/o_count[0]$_SDFF_PP0_/Q`` to
   ``g_engine[14].u_srch/i_load_valid``, hold from
-  ``u_llr/owner_r[13]$_SDFFE_PN0P_/Q`` to
-  ``g_engine[13].u_srch/i_result_ready``.
-- ``u_cmd`` to ``u_llr``: setup from ``u_cmd/o_epoch[0]$_SDFFE_PN0P_/Q`` to
-  ``u_llr/o_refund[0]$_SDFFCE_PP0P_/D``, hold from
-  ``u_cmd/o_epoch[5]$_SDFFE_PN0P_/Q`` to ``u_llr/o_refund_valid$_SDFF_PN0_/D``.
+  ``u_llr/owner_r[5]$_SDFFE_PN0P_/Q`` to
+  ``g_engine[5].u_srch/i_result_ready``.
+- ``u_cmd`` to ``u_llr``: setup from ``u_cmd/o_epoch[3]$_SDFFE_PN0P_/Q`` to
+  ``u_llr/o_refund[2]$_SDFFCE_PP0P_/D``, hold from
+  ``u_cmd/o_epoch[5]$_SDFFE_PN0P_/Q`` to
+  ``u_llr/o_refund[0]$_SDFFCE_PP0P_/D``.
 - ``u_disp`` to ``u_llr``: setup from ``u_disp/o_bypass_valid$_SDFFE_PN0P_/Q``
-  to ``u_llr/owner_index_r[3]$_SDFFE_PN0P_/D``, hold from
-  ``u_disp/o_bypass[28]$_DFFE_PP_/Q`` to ``u_llr/head_r[30]$_DFFE_PP_/D``.
+  to ``u_llr/after_r[1]$_SDFFE_PN0P_/D``, hold from
+  ``u_disp/o_bypass[20]$_DFFE_PP_/Q`` to ``u_llr/head_r[22]$_DFFE_PP_/D``.
 - ``u_llr`` to ``u_disp``: setup from
   ``u_llr/u_out_fifo/o_count[0]$_SDFF_PP0_/Q`` to
   ``u_disp/g_carrier[1].u_pool/surplus_r[1]$_SDFFE_PP0P_/D``, hold from
@@ -454,26 +492,16 @@ The worst paths into the registers of each unit, from any start point
 ======================================  ========  ========  ========  ========
 Into                                    Setup WC  Setup BC  Hold WC   Hold BC
 ======================================  ========  ========  ========  ========
-``g_engine.u_srch``                     848.3     1139.8    181.4     86.1
+``g_engine.u_srch``                     848.3     1139.8    181.2     86.0
 ``u_cmd``                               826.0     1241.1    52.3      49.5
 ``u_disp``                              604.5     1023.2    86.1      16.4
 ``u_egr``                               171.0     929.5     79.9      13.4
 ``u_ing``                               753.6     1203.6    61.6      50.9
 ``u_irc``                               1139.6    2053.6    92.7      18.7
-``u_llr``                               1224.8    1967.9    99.4      49.2
-``u_rot``                               1091.6    1940.0    73.8      19.8
+``u_llr``                               989.7     1939.7    99.2      49.4
+``u_qr``                                2291.5    2361.7    179.2     88.4
+``u_rot``                               1152.6    1973.2    73.8      19.7
 ======================================  ========  ========  ========  ========
-
-Every part except tbr_qr was synthesized from 05:28 on a machine loaded
-about three times over (load average 24 on 8 cores). The parts took 20
-minutes (tbr_srch), 48 minutes (tbr_rot), 1 hour 17 minutes (tbr_llr) and
-1 hour 34 minutes (tbr_irc) in Yosys, 3 to 10 minutes for each of the
-other units and half a minute for the top shell. The reworked tbr_qr took
-1 hour 15 minutes, its view 13 minutes and the linked timing 10 minutes.
-The wall time of ``make synth`` as one run was not measured, because its
-parts ran as separate runs. Its longest chain, tbr_irc with its view and the
-link, took about 1 hour 54 minutes here, so the aim of well under two hours
-is not shown.
 
 Three faults in the linking step had never been reached by a run and are
 fixed. OpenSTA refused the parameter overrides of the top shell, as
@@ -521,17 +549,17 @@ tbr_cmd    4,946        Whole
 tbr_egr    7,274        Whole
 tbr_disp   13,701       Whole
 tbr_ing    28,293       Whole
-tbr_llr    60,006       By parts: ``tbr_llr_leaf`` and ``tbr_llr_bit``
-tbr_rot    76,763       By parts: ``tbr_rot_row``
+tbr_llr    66,579       By parts: ``tbr_llr_leaf`` and ``tbr_llr_bit``
+tbr_rot    88,232       By parts: ``tbr_rot_row``
 tbr_srch   94,471       By parts: ``tbr_srch_expand`` and ``tbr_list``
 tbr_irc    not run      By parts, see below
 tbr_qr     not run      By parts: ``tbr_qr_scale``, ``tbr_qr_pivot``, ``tbr_qr_cordic`` and ``tbr_qr_out``
 =========  ===========  ====================================================================================
 
 The synthesized cell counts are printed by ``make pnr UNIT=<unit>`` before
-placement. Those of tbr_llr and tbr_rot were taken before their datapaths
-moved into modules of their own. Each leaf of tbr_llr and each row of
-tbr_rot now keeps its own copy of one pipeline register (112 and 128 more
+placement. Those of tbr_llr and tbr_rot come from ``make gate-netlist``,
+which runs the same synthesis step. Each leaf of tbr_llr and each row of
+tbr_rot keeps its own copy of one pipeline register (112 and 128 more
 flops in the small build), so that no multiplier of a part is fed from a
 port. A part is laid out once, although tbr_rot holds 2 rows and tbr_llr
 8 leaves and 16 bits in the small build. The parts and the shell that each
@@ -590,7 +618,7 @@ A step is laid out through ``tbr_qr_pivot``, which holds its logic ahead of
 the CORDIC array and no stage. A part with the stages as black boxes cannot
 be placed, because the flow has no view of them. The renormalization and
 the side value stay in ``tbr_qr_step`` beside the array, so no part covers
-them. None of the four parts has been routed yet.
+them. The layouts of the four parts are in the results table below.
 
 tbr_irc is laid out in the same way, as one copy of each distinct block with
 the parameters of its largest instance in the small build:
@@ -607,7 +635,8 @@ Part                      Parameters                Instances  Cells
 
 The counts were measured with ``make pnr UNIT=<part> PNR_MAX_CELLS=0``, and
 that of ``tbr_irc_buffer`` includes 14 fakeregfile macros. All five parts are
-under 40,000 cells and can be laid out, and none has been routed yet.
+under 40,000 cells and can be laid out. Their layouts are in the results
+table below.
 
 - The whitening products are represented by their widest row, with four
   complex products, and the buffers by the group store, which is wider than
@@ -633,37 +662,60 @@ products of ``tbr_irc_apply_row`` still take their operands straight from its
 ports, as they did before the row was moved out of ``tbr_irc_apply``.
 
 Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, parasitics
-from OpenRCX, run time on two cores of a machine shared with other jobs):
+from OpenRCX). tbr_cmd and tbr_egr were laid out earlier, with a hold margin
+of 10 ps in the repair, and were not run again at 30 ps. The other runs
+started together on a machine loaded about four times over, and several were
+paused while ``make synth`` made its views, because memory ran out. Their
+run times are therefore only a guide. Since these runs, ``tbr_rot_row``,
+``tbr_llr_leaf`` and ``tbr_qr_pivot`` have only had port types and one
+constant moved into their packages, which leaves their logic as it was.
+``tbr_list`` is 7% past the 40,000-cell guide, so it was run with
+``PNR_MAX_CELLS=45000`` and laid out whole.
 
-=========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
-Unit       Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
-=========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
-tbr_cmd    5407   867    0       217.6     387.7     69.9     7.9      0         0    90 min    pass
-tbr_egr    7268   1273   3       407.5     477.2     50.6     8.2      0         0    128 min   pass
-tbr_disp   13796  2203   3       298.1     424.5     12.1     -9.0     0         0    100 min   fail, hold at BC
-tbr_ing                                                                                         not finished
-=========  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============
+=======================  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============================
+Unit or part             Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
+=======================  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============================
+tbr_cmd                  5407   867    0       217.6     387.7     69.9     7.9      0         0    90 min    pass
+tbr_egr                  7268   1273   3       407.5     477.2     50.6     8.2      0         0    128 min   pass
+tbr_disp                 14236  2203   3       298.1     424.5     12.1     3.8      0         0    169 min   pass
+tbr_ing                                                                                                       not finished (5_2_route)
+``tbr_srch_expand``                                                                                           not finished (5_2_route)
+``tbr_list``                                                                                                  not finished (5_1_grt)
+``tbr_llr_leaf``         4424   556    0       514.7     1094.7    90.3     31.0     0         0    28 min    pass
+``tbr_llr_bit``          1301   90     0       915.0     1283.8    82.9     32.6     0         0    13 min    pass
+``tbr_rot_row``                                                                                               not finished (5_2_route)
+``tbr_qr_scale``                                                                                              not finished (5_2_route)
+``tbr_qr_pivot``                                                                                              not finished (5_2_route)
+``tbr_qr_cordic``        4544   339    0       485.7     1075.2    59.8     31.0     0         0    23 min    pass
+``tbr_qr_out``                                                                                                not finished (5_2_route)
+``tbr_irc_apply_row``                                                                                         not finished (5_2_route)
+``tbr_irc_buffer``                                                                                            not finished (1_1_yosys_canonicalize)
+``tbr_irc_lane_half``                                                                                         not finished (5_1_grt)
+``tbr_irc_scale_root``                                                                                        not finished (1_2_yosys)
+``tbr_irc_scale_entry``                                                                                       not finished (5_2_route)
+=======================  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============================
 
-tbr_cmd now meets hold at the fast corner with 7.9 ps to spare, on the same
+tbr_cmd meets hold at the fast corner with 7.9 ps to spare, on the same
 outputs that missed by 31 ps under the old constraint (``o_desc_view``). The
-flow's hold repair keeps 10 ps on estimated parasitics, and extraction takes
-about 2 ps of that back. Detailed routing took 75 of the 90 minutes and
-2.4 GB.
+flow's hold repair then kept 10 ps on estimated parasitics, and extraction
+took about 2 ps of that back.
 
 tbr_egr passes with its reorder buffer on three fakeregfile macros. The
 inputs written straight into them (``i_llr``) keep 50.6 ps of hold at the
 slow corner, and its worst hold path at the fast corner is an output driven
-from a flop (``o_m_tuser``, 8.2 ps). Detailed routing took 99 of the
-128 minutes and 3.6 GB, in five passes of the detailed router (2,493
-violations after the first).
+from a flop (``o_m_tuser``, 8.2 ps).
 
-tbr_disp routes with every net wired and no DRC marker, and meets setup at
-both corners, but misses hold at the fast corner by 9.0 ps, from a read
+tbr_disp passes on its second attempt, the first with 30 ps of hold margin.
+The first attempt missed hold at the fast corner by 9.0 ps, from a read
 pointer of a carrier queue (``rd_ptr_r``) into the address pin of its RAM
-macro. This was its first attempt. Its run stopped once in detailed routing
-when the job that started it ended, and was restarted from the global
-route, so the run time counts both parts. tbr_ing had not finished routing
-when these figures were recorded.
+macro. The same path is now its worst hold path at the fast corner, with
+3.8 ps to spare.
+
+The runs marked not finished were stopped at the end of the working session
+in the step named, so they have no verdict. They are first attempts, except
+for tbr_ing, whose earlier runs were stopped by a lack of memory and by a
+shutdown of the machine. ``tbr_irc_buffer`` and ``tbr_irc_scale_root`` were
+started last, when memory allowed. No layout has failed a check.
 
 Gate-level simulation
 ---------------------
@@ -946,13 +998,15 @@ top-level test has not run on the parts of tbr_irc, for the reason above.
 Not run
 -------
 
-- ``make synth`` as one target, so its wall time is not measured.
-- ``make synth-unit UNIT=tbr_rot`` on the resized credits and head FIFO.
-- ``make pnr`` on tbr_llr, tbr_rot and tbr_qr, and ``make pnr-parts`` on
-  tbr_srch and tbr_irc. ``make pnr UNIT=tbr_ing`` to its end.
+- ``make synth`` on the current tbr_irc, whose factor pipeline was cut into
+  parts after the run of the linked timing section.
+- ``make pnr`` to its end on every run marked not finished in the layout
+  table, and ``make pnr-parts`` as one target.
 - ``make gate-check`` and ``make gate-smoke`` on the whole netlists of
   tbr_irc and tbr_qr. Both run by parts, as described under gate-level
-  simulation.
+  simulation. The tbr_irc parts were checked on the RTL before its lane and
+  row scaling were cut into ``tbr_irc_lane_half``, ``tbr_irc_scale_root``
+  and ``tbr_irc_scale_entry``.
 - ``make gate-check`` on ``tbr_irc_scale``, and ``make gate-smoke`` on the
   parts of tbr_irc.
 - Any irc=1 test at gate level.

@@ -101,9 +101,9 @@ the mutant builds and repeated runs cheap.
 
 This release has every feature listed above in RTL, in both builds, tested
 at the top level against the C model, with no known data corruption or
-hang. Its physical sign-off is not complete: `make pnr` passes on two units
-so far, and the gate-level top-level test has not run on every unit, as the
-list below and the known issues say. The figures below were measured on
+hang. Its physical sign-off is not complete: several layouts have not
+finished, and the gate-level top-level test has not run on every unit, as
+the list below and the known issues say. The figures below were measured on
 this repository, each with the make target that ran it. Targets are the
 specification's.
 
@@ -127,11 +127,12 @@ specification's.
 | Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers | | 0.125%, 0.013%, 0 of groups; rank-2 74.7%, 90.5%, 97.0% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
 | tbr_qr latency and rate | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
 | tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 76 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
-| tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,491,442 cells (186,513 um2), +1,367 and +1,488 ps | `make synth-unit UNIT=tbr_qr` |
-| Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +171 and +426 ps, smallest link +605 ps (engine load ready into tbr_disp) | `make synth-link` |
+| tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,491,159 cells, +1,367 and +1,488 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
+| Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +171 and +426 ps, smallest link +605 ps (engine load ready into tbr_disp) | `make synth` |
+| Wall time of the whole-design synthesis and linked timing | well under two hours | 3 hours 27 minutes on a machine loaded about four times over | `make synth` |
 | Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
-| Layout, small build, tbr_cmd and tbr_egr | every net routed, no DRC, no negative setup or hold at either corner | both pass: worst hold +7.9 and +8.2 ps at the fast corner | `make pnr UNIT=tbr_cmd`, `make pnr UNIT=tbr_egr` |
+| Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 6 pass (tbr_cmd, tbr_egr, tbr_disp and the parts tbr_llr_leaf, tbr_llr_bit and tbr_qr_cordic), none fails, 12 not finished | `make pnr UNIT=<unit>` |
 | Proofs | | 29 pass: 22 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
 | Line and branch coverage, cover points | 90%, every point | 98.5% lines (3,154 of 3,202), 96.4% branches (840 of 871), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
@@ -147,19 +148,19 @@ reorder, wait and tag buffers on fakeregfile macros.
 ### What was run and what was not
 
 - `make test-long` ran whole on this release, 15 passed and 0 failed in 20 minutes with `JOBS=2`.
-- `make synth-link` timed the linked large build with the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists. The other units were linked with their real logic. `make synth` has not run as one target, and its wall time is not measured.
-- `make pnr` routed tbr_cmd and tbr_egr. tbr_disp routed with every net wired and no DRC marker, but misses hold at the fast corner by 9 ps on its first attempt, from a queue read pointer into a RAM macro's address pin. tbr_ing had not finished routing. tbr_llr (60,006 cells) and tbr_rot (76,763) are past the 40,000-cell guide and have no parts or size parameter for a reduced layout. tbr_srch and tbr_irc have their parts defined for `make pnr-parts`, which has not run. tbr_qr has not been laid out.
-- `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr, and each of them fails with `GATE_ARGS=+no_reset`, as it must. tbr_irc (1.08 million cells) and tbr_qr are too large to simulate whole here and are checked by parts (`PART=...`), each part with the rest of its unit at RTL level. It passes on the shells of both units, on the factor, first step, lane and vector multiplier of tbr_irc, and on the scaling, first step, pivot, CORDIC stage and output stage of tbr_qr. It has not run on the row scaling of tbr_irc (`tbr_irc_scale`).
+- `make synth` ran as one target and passes: every part synthesized, the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists, the other units linked with their real logic, and every link timed at both corners. It read the RTL before tbr_irc's factor pipeline was cut into parts for layout, and the current tbr_irc has not been synthesized in the large build.
+- `make pnr` passes on tbr_cmd, tbr_egr and tbr_disp (second attempt), laid out whole, and on the parts tbr_llr_leaf, tbr_llr_bit and tbr_qr_cordic. Units past the 40,000-cell guide are laid out by one copy of each distinct part (`PNR_PARTS_<unit>`, with the parameters of the instance it stands for), because routing takes about an hour per 30,000 cells here: tbr_llr by its leaf and bit, tbr_rot by its row, tbr_srch by its expansion unit and list, tbr_qr by its scaling, pivot, widest CORDIC stage and output stage, and tbr_irc by its widest whitening row, group store, lane half, row root and scale entry. The glue left in each of these units' own modules is not laid out. The runs of tbr_ing, tbr_srch_expand, tbr_list, tbr_rot_row, tbr_qr_scale, tbr_qr_pivot, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry had not finished when this release was cut. None has failed a check.
+- `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr, and each of them fails with `GATE_ARGS=+no_reset`, as it must. tbr_irc (1.08 million cells) and tbr_qr are too large to simulate whole here and are checked by parts (`PART=...`), each part with the rest of its unit at RTL level. It passes on the shells of both units, on the factor, first step, lane and vector multiplier of tbr_irc, and on the scaling, first step, pivot, CORDIC stage and output stage of tbr_qr. It has not run on the row scaling of tbr_irc (`tbr_irc_scale`). The tbr_irc parts were checked before its lane and row scaling were cut into smaller modules for layout.
 - `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp, tbr_llr and tbr_rot, with our own flop models in place of the platform's, which raced in Verilator. By parts it passes on the shells of tbr_irc and tbr_qr and on every part of tbr_qr, and has not run on the parts of tbr_irc. It has not run on tbr_srch with these flop models (its earlier run stopped at the test time limit). The whole small-build netlist has not been simulated.
 - `make accuracy` ran on the model of this release.
 
 ## Known issues
 
 - `make test-qr-tiny` fails, and is listed as a known issue. A row of tbr_qr that sits a level out is scaled by four shift-and-add factors whose shifts round towards minus infinity, so on near-zero 1024-QAM channels (entries of about one input LSB) a few groups in 3,000 exceed the QR bench's forward sigma G tolerance. RTL and model agree bit for bit, and the accuracy targets hold. Carrying guard bits through the four factors would remove the bias.
-- Layout passes on tbr_cmd and tbr_egr only. tbr_disp misses hold at the fast corner by 9 ps after one attempt (`make pnr UNIT=tbr_disp`), and tbr_ing has not finished routing. tbr_llr and tbr_rot are past the 40,000-cell guide in the small build and need a size parameter for a reduced layout, tbr_srch and tbr_irc have their parts defined but not laid out, and tbr_qr has no layout plan yet.
+- Layout has not finished on tbr_ing, tbr_srch_expand, tbr_list, tbr_rot_row, tbr_qr_scale, tbr_qr_pivot, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry, so these have no verdict. tbr_ing's earlier runs were stopped by a lack of memory and a shutdown of the machine. `tbr_list` is 7% past the 40,000-cell guide and is laid out whole with `PNR_MAX_CELLS=45000`. tbr_cmd and tbr_egr were laid out with a hold margin of 10 ps, before it was raised to 30 ps, and were not run again.
 - tbr_irc and tbr_qr are simulated at gate level by parts only. The reset check has not run on the row scaling of tbr_irc (`tbr_irc_scale`), and the top-level test has not run on the parts of tbr_irc. A top-level build around any netlist of tbr_irc takes about 50 minutes, and `smoke` has no irc=1 symbol, so the whitening path of tbr_irc has not run at gate level. The gate-level top-level test has not run on tbr_srch with the flop models. Its earlier run, with the platform's flop models, stopped at the test time limit.
-- `make synth` has not run as one target, so its wall time against the aim of well under two hours is not measured. Its longest chain, tbr_irc with its view and the linked timing, took about 1 hour 54 minutes on a loaded machine.
-- The tbr_rot synthesis figures, and the tbr_rot netlist in the linked timing, predate the resizing of its credits and head FIFO, which adds about 3,600 flops in the large build. The head FIFO has 4 entries where 3 would do, because the count assertion of `tbr_fifo` fails lint at a depth of 2^k - 1.
+- `make synth` took 3 hours 27 minutes against the aim of well under two hours, on a machine loaded about four times over, with tbr_qr's Yosys run (3 hours 2 minutes) the longest chain. Its time on a quiet machine has not been measured. It read tbr_irc before the factor pipeline was cut into parts for layout.
+- The head FIFO of tbr_rot has 4 entries where 3 would do, because the count assertion of `tbr_fifo` fails lint at a depth of 2^k - 1.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - `.ci/run` takes 65 minutes on 2 cores of this machine, inside the 120-minute limit and under 90 minutes, but over the half-hour aim. The proofs (36 CPU minutes) and the mutant stage (35 CPU minutes) take the most, and they share the two cores with the tests.

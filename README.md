@@ -134,9 +134,9 @@ specification's.
 | Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
 | Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 6 pass (tbr_cmd, tbr_egr, tbr_disp and the parts tbr_llr_leaf, tbr_llr_bit and tbr_qr_cordic), none fails, 12 not finished | `make pnr UNIT=<unit>` |
 | Proofs | | 29 pass: 22 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 98.5% lines (3,154 of 3,202), 96.4% branches (840 of 871), 69 of 69 points | `make coverage` |
+| Line and branch coverage, cover points | 90%, every point | 98.6% lines (3,125 of 3,170), 96.6% branches (865 of 895), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
-| `make ci` on this machine | 120 minutes on 2 cores | 65 minutes on 2 cores (`taskset -c 0,1`, JOBS=2, 7,554 CPU seconds; `.ci/run` on a clean clone, 65 passed, 0 failed) | `.ci/run` |
+| `make ci` on this machine | 120 minutes on 2 cores | 65 minutes on 2 cores for the previous release (`taskset -c 0,1`, JOBS=2, 7,554 CPU seconds). This release: 65 minutes on 4 cores shared with layouts (`taskset -c 4-7`, JOBS=4, 9,319 CPU seconds; `.ci/run` on a clean clone, 88 passed, 0 failed) | `.ci/run` |
 
 Per-unit synthesis of the large build (`make synth-unit`) passes at the slow
 corner for every unit: tbr_cmd (+237 ps), tbr_ing (+982 ps), tbr_irc
@@ -163,7 +163,7 @@ reorder, wait and tag buffers on fakeregfile macros.
 - The head FIFO of tbr_rot has 4 entries where 3 would do, because the count assertion of `tbr_fifo` fails lint at a depth of 2^k - 1.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
-- `.ci/run` takes 65 minutes on 2 cores of this machine, inside the 120-minute limit and under 90 minutes, but over the half-hour aim. The proofs (36 CPU minutes) and the mutant stage (35 CPU minutes) take the most, and they share the two cores with the tests.
+- `.ci/run` took 65 minutes on 2 cores of this machine for the previous release, inside the 120-minute limit but over the half-hour aim. This release needs 9,319 CPU seconds (7,554 before), mostly in the mutant stage (46 CPU minutes), the proofs (34) and the tests (31), so it has not been timed on 2 cores.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_pivot bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (203 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.

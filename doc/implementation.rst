@@ -711,8 +711,8 @@ pointer of a carrier queue (``rd_ptr_r``) into the address pin of its RAM
 macro. The same path is now its worst hold path at the fast corner, with
 3.8 ps to spare.
 
-The runs marked not finished were stopped at the end of the working session
-in the step named, so they have no verdict. They are first attempts, except
+The runs marked not finished were stopped in the step named when this
+release was cut, so they have no verdict. They are first attempts, except
 for tbr_ing, whose earlier runs were stopped by a lack of memory and by a
 shutdown of the machine. ``tbr_irc_buffer`` and ``tbr_irc_scale_root`` were
 started last, when memory allowed. No layout has failed a check.

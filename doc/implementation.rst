@@ -683,15 +683,15 @@ tbr_ing                                                                         
 ``tbr_list``                                                                                                  not finished (5_1_grt)
 ``tbr_llr_leaf``         4424   556    0       514.7     1094.7    90.3     31.0     0         0    28 min    pass
 ``tbr_llr_bit``          1301   90     0       915.0     1283.8    82.9     32.6     0         0    13 min    pass
-``tbr_rot_row``                                                                                               not finished (5_2_route)
+``tbr_rot_row``          30568  1312   0       478.5     1066.8    38.5     18.8     0         0    238 min   pass
 ``tbr_qr_scale``                                                                                              not finished (5_2_route)
 ``tbr_qr_pivot``                                                                                              not finished (5_2_route)
 ``tbr_qr_cordic``        4544   339    0       485.7     1075.2    59.8     31.0     0         0    23 min    pass
 ``tbr_qr_out``                                                                                                not finished (5_2_route)
 ``tbr_irc_apply_row``                                                                                         not finished (5_2_route)
-``tbr_irc_buffer``                                                                                            not finished (1_1_yosys_canonicalize)
+``tbr_irc_buffer``                                                                                            not finished (4_1_cts)
 ``tbr_irc_lane_half``                                                                                         not finished (5_1_grt)
-``tbr_irc_scale_root``                                                                                        not finished (1_2_yosys)
+``tbr_irc_scale_root``                                                                                        not finished (5_2_route)
 ``tbr_irc_scale_entry``                                                                                       not finished (5_2_route)
 =======================  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============================
 
@@ -710,6 +710,10 @@ The first attempt missed hold at the fast corner by 9.0 ps, from a read
 pointer of a carrier queue (``rd_ptr_r``) into the address pin of its RAM
 macro. The same path is now its worst hold path at the fast corner, with
 3.8 ps to spare.
+
+``tbr_rot_row`` passes with its 16 products and adder tree. Its run time
+includes two pauses of its detailed routing, while the views of
+``make synth`` took the memory.
 
 The runs marked not finished were stopped in the step named when this
 release was cut, so they have no verdict. They are first attempts, except

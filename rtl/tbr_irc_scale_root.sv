@@ -103,7 +103,7 @@ module tbr_irc_scale_root
   // STAGES 7 TO 11: RECIPROCAL SQUARE ROOT
   // y1 = (y0 v) >> 17 is formed as y0 + ((y0 (v - 2^17)) >> 17), which is
   // exact and keeps the product within 16 x 12 bits. The sum is taken in
-  // tbr_irc_scale_row.
+  // tbr_irc_scale_entry.
   logic        [R_W-1:0] seed_r;
   logic        [R_W-1:0] mantissa_7_r;
   logic        [R_W-1:0] seed_8_r;

@@ -415,6 +415,14 @@ endtask
 // R7: ABORT WITH THREADS IN FLIGHT ON BOTH CARRIERS
 // The same traffic runs twice from reset, with and without the abort, and the
 // other carrier's output must be bit-identical between the runs.
+// Polls ABORT until the bits of mask read zero, at most 4000 accesses
+task automatic abort_wait(input int mask, input string what, inout int value);
+  for (int k = 0; k < 4000 && (value & mask) != 0; k++)
+    apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if ((value & mask) != 0)
+    error($sformatf("%sABORT still reads %0x after 4000 accesses", what, value));
+endtask
+
 task automatic abort_pass(input bit do_abort, input int victim);
   int value;
   int other = CARRIERS - 1 - victim;
@@ -434,8 +442,7 @@ task automatic abort_pass(input bit do_abort, input int victim);
     apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
     apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
     if (!value[victim]) $display("note: abort finished within one access");
-    for (int k = 0; k < 4000 && value != 0; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
-    if (value != 0) error("ABORT still in progress after 4000 accesses");
+    abort_wait(-1, "", value);
     apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
     if (!value[8*victim+6]) error("abort-finished cause not set");
 
@@ -736,8 +743,7 @@ task automatic test_abort_in_flight();
 
   apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
   value = 1 << victim;
-  for (int k = 0; k < 4000 && value[victim]; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
-  if (value[victim]) error("ABORT still in progress after 4000 accesses");
+  abort_wait(1 << victim, "", value);
   apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
   if (!value[8*victim+6]) error("abort-finished cause not set");
 
@@ -1512,8 +1518,7 @@ task automatic select_abort(input int victim);
       cycle, llr_offering, llr_waiting[victim], victim);
   apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
   value = 1 << victim;
-  for (int k = 0; k < 4000 && value[victim]; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
-  if (value[victim]) error("ABORT still in progress after 4000 accesses");
+  abort_wait(1 << victim, "", value);
   apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
   if (!value[8*victim+6]) error("abort-finished cause not set");
 endtask
@@ -2124,9 +2129,7 @@ task automatic test_abort_both();
     if (value != 0) error($sformatf("carrier %0d QUEUE %0d after the abort", c, value));
   end
   value = 3;
-  for (int k = 0; k < 4000 && value[1:0] != 0; k++)
-    apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
-  if (value[1:0] != 0) error($sformatf("ABORT reads %0x after 4000 accesses", value));
+  abort_wait(3, "", value);
   apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
   for (int c = 0; c < CARRIERS; c++)
     if (!value[8*c+6]) error($sformatf("carrier %0d abort-finished cause not set", c));
@@ -2223,8 +2226,7 @@ task automatic closeout_abort_case(input int how, input int symbol);
   end
 
   value = 1;
-  for (int k = 0; k < 4000 && value[0]; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
-  if (value[0]) error($sformatf("case %0d: ABORT still in progress after 4000 accesses", how));
+  abort_wait(1, $sformatf("case %0d: ", how), value);
   apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
   if (!value[6]) error($sformatf("case %0d: abort-finished cause not set", how));
   apb_write(tb_reg_addr("IRQ_STATUS", 0), 32'h40);
@@ -2307,8 +2309,7 @@ task automatic strobe_abort_round(input int data, input bit [3:0] strb, input in
   apb_write(tb_reg_addr("ABORT", 0), data, strb);
   apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
   if (want == 0 && value != 0) error($sformatf("%s: ABORT reads %08x", what, value));
-  for (int k = 0; k < 4000 && value != 0; k++) apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
-  if (value != 0) error($sformatf("%s: ABORT still reads %08x after 4000 accesses", what, value));
+  abort_wait(-1, {what, ": "}, value);
   apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
   for (int c = 0; c < CARRIERS; c++)
     if (value[8*c+6] != want[c])

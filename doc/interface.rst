@@ -58,22 +58,32 @@ both abort epochs to zero and discards every job, RE and output beat in
 flight. No abort beat is sent for an output packet cut by reset.
 
 The block accepts traffic in the first cycle after ``i_rst_n`` rises. An APB
-access that starts in that cycle completes normally, and an input beat
-presented in that cycle is accepted if the block is ready. Because the input
-parser starts with no open packet, beats that continue a packet cut by the
-reset are dropped up to and including their TLAST and counted once in the
+access that starts in that cycle completes normally, and ``o_s_tready`` is
+high in that cycle, so an input beat presented then is accepted. Because the
+input parser starts with no open packet, beats that continue a packet cut by
+the reset are dropped up to and including their TLAST and counted once in the
 block framing counter. A header beat always starts a new packet.
 
 Register map
 ------------
 
-The registers are 32 bits wide at word addresses. Reads of write-only fields
-return zero. A write to a read-only register is ignored without an error. A
-byte whose ``PSTRB`` bit is clear is not written. Any access to an address not
-listed, including the carrier 1 blocks in the small build, completes with
-``PSLVERR`` high, returns zero and changes nothing. Every access completes in
-its first access-phase cycle except a write to ``PUSH``, which may hold
-``PREADY`` low for up to 16 cycles while the descriptor is checked.
+The registers are 32 bits wide at word addresses. Write-only registers, bits
+outside the listed fields and the fields of a carrier that is not built (for
+example ``ABORT`` bit 1 in the small build) read zero and ignore writes. A
+write to a read-only register is ignored without an error. A byte whose
+``PSTRB`` bit is clear is not written, and a write with every ``PSTRB`` bit
+clear has no effect at all. It does not push, clear a counter or abort. Any
+access to an address not listed, including the carrier 1 blocks in the small
+build, completes with ``PSLVERR`` high, returns zero and changes nothing.
+Every access completes in its first access-phase cycle except a write to
+``PUSH`` with a ``PSTRB`` bit set, which may hold ``PREADY`` low for up to 16
+cycles while the descriptor is checked.
+
+A write that completes in cycle N, and an event counted in cycle N, change
+the registers and what the rest of the block sees from cycle N+1. A read that
+completes in cycle N returns the values before the writes and events of that
+cycle. An ``ABORT`` write is the one exception, because it acts on the
+streams in the cycle it completes (see Abort).
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -111,8 +121,10 @@ Bit  Cause (set in the cycle the event is counted or occurs)
 6    An abort finished
 ===  =========================================================
 
-``o_irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. It
-follows a status change by one cycle.
+``o_irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE`` and is high while
+any bit of it is set. After an event counted in cycle N, or a write to
+``IRQ_STATUS`` or ``IRQ_ENABLE`` that completes in cycle N, ``o_irq`` shows
+the result from cycle N+2.
 
 Per-carrier registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -128,7 +140,7 @@ Offset   Name             Access  Reset   Fields
                                           ``[16:12]`` group, ``[24:20]`` list,
                                           ``[30:28]`` llr_shift, ``[31]`` irc
 0x08     ``DESC2``        RW      0       ``[6:0]`` cap
-0x0C     ``PUSH``         WO      0       Any write pushes DESC0 to DESC2
+0x0C     ``PUSH``         WO      0       A write pushes DESC0 to DESC2
 0x10     ``PUSH_STATUS``  RO      0       ``[3:0]`` reject code of the last push, 0 if
                                           it was queued
 0x14     ``QUEUE``        RO      0       ``[3:0]`` descriptors queued
@@ -139,10 +151,11 @@ Offset   Name             Access  Reset   Fields
 0x30     ``CNT_CAP``      WC      0       Searches that hit their cap
 =======  ===============  ======  ======  ==============================================
 
-Counters (access WC, write clears) are 32 bits and saturate at 0xFFFF_FFFF. A write of any
-value clears the counter. Events counted in the same cycle as the clearing
-write are added to the cleared value, so none is lost. Likewise an
-``IRQ_STATUS`` bit that is cleared and set in the same cycle stays set.
+Counters (access WC, write clears) are 32 bits and saturate at 0xFFFF_FFFF.
+A write with any ``PSTRB`` bit set clears the whole counter, whatever its
+data. Events counted in the same cycle as the clearing write are added to the
+cleared value, so none is lost. Likewise an ``IRQ_STATUS`` bit that is
+cleared and set in the same cycle stays set.
 
 Descriptors
 -----------
@@ -168,9 +181,11 @@ irc            1 when the input carries a noise covariance per group
 llr_shift      Right shift applied to the LLRs, 0 to 7
 =============  =====================================================================
 
-The push is checked against the rules below in the order given. The first
-rule that fails gives the reject code, the descriptor is not queued,
-``CNT_REJECT`` counts one and ``IRQ_STATUS`` bit 0 of the carrier sets. A
+The push is checked against the rules below in the order given, in the
+cycle its ``PUSH`` write completes. The first rule that fails gives the
+reject code, the descriptor is not queued, and in that cycle ``CNT_REJECT``
+counts one and ``IRQ_STATUS`` bit 0 of the carrier sets. ``o_irq`` therefore
+rises two cycles after the write completes when the cause is enabled. A
 descriptor that passes every rule is appended to the carrier's queue and
 ``PUSH_STATUS`` reads 0.
 
@@ -191,9 +206,10 @@ Code  Name                Rule that fails
 1     ``REJ_QUEUE_FULL``  the carrier's queue already holds 8 descriptors
 ====  ==================  =====================================================
 
-A queued descriptor becomes visible to the input parser in the cycle after
-the access that pushed it completes. A header beat of the same carrier that
-is accepted in the same cycle as that completion does not see it.
+The full rule counts the queue as a ``QUEUE`` read completing in the same
+cycle would. An entry that a header beat claims in that cycle still counts,
+so a push to a full queue is rejected even when a header frees a slot in the
+same cycle.
 
 Input stream
 ------------
@@ -254,13 +270,24 @@ Matching headers to descriptors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A header beat is matched against the queue of its carrier, oldest first, by
-symbol number. The first queued descriptor with that symbol becomes the
-packet's job and leaves the queue. Each descriptor queued ahead of it also
-leaves the queue and is closed out as num_re erased REs, counting one framing
-error each. A header whose carrier is not built, or which matches no queued
+symbol number, as the queue stands in the cycle the header is accepted. The
+first queued descriptor with that symbol becomes the packet's job and leaves
+the queue. Each descriptor queued ahead of it also leaves the queue and is
+closed out as num_re erased REs, counting one framing error each. A
+descriptor pushed after the header was accepted is never its match, even
+while the header waits behind a close-out.
+
+A header whose carrier is not built, or which matches no queued
 descriptor, starts a dropped packet. Its beats are discarded up to and
 including TLAST and one framing error is counted for the carrier (the block
 framing counter for a carrier that is not built).
+
+A header that is accepted with no open symbol and whose match is the oldest
+entry claims it in the cycle it is accepted, so ``QUEUE`` and the full rule
+no longer count it from the next cycle. Otherwise the entries leave one at a
+time as their close-outs start, and the match leaves last. Every entry the
+header takes has left by the first cycle after the header in which
+``TREADY`` is high.
 
 Framing errors
 ~~~~~~~~~~~~~~
@@ -288,6 +315,12 @@ one carrier never consumes a packet of the other.
 
 Every queued descriptor therefore produces exactly num_re output REs unless
 its carrier is aborted.
+
+A framing error is counted in the cycle after the beat that reveals it is
+accepted. The errors found by a header that waits behind a close-out, and
+those of the entries closed out ahead of its match, are counted as the
+header is processed, by the first cycle after the header in which
+``TREADY`` is high.
 
 Input stall after a close-out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -417,12 +450,19 @@ Ordering and collisions
 
 * An abort takes effect in the cycle its ``ABORT`` write completes. A push
   takes effect in the cycle after its ``PUSH`` write completes.
-* A counter cleared by software in the same cycle as an event keeps that
-  cycle's events. An ``IRQ_STATUS`` bit cleared and set in one cycle stays
-  set.
 * A push and a header beat of the same carrier in the same cycle: the header
-  sees the queue without the new entry.
+  sees the queue without the new entry, and the push sees the queue with the
+  entry the header claims.
 * An abort and a header beat of the same carrier in the same cycle: the
   header's packet is dropped.
+* An abort of carrier c and a beat that would count a framing error on
+  carrier c in the same cycle: the abort wins and no framing error is
+  counted. This includes a header of either carrier that closes carrier c's
+  open symbol, and a header of carrier c that matches no descriptor. A
+  header of the other carrier in that cycle is processed normally.
+* An abort of carrier c while a header of carrier c waits behind a
+  close-out: the header's packet is dropped, and entries it has not yet
+  closed out count no framing error. Errors counted before the abort stay
+  counted.
 * Output beats of different carriers are in free order. Within a carrier the
   order is fixed as above.

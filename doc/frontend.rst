@@ -39,9 +39,14 @@ RW (``DESC0`` to       Only bytes with their strobe set are written
 ``IRQ_ENABLE``)
 W1C (``IRQ_STATUS``)   Only ones in strobed bytes clear
 RW1S (``ABORT``)       The abort bits sit in byte 0 and need ``PSTRB[0]``
-WC counters            Any write clears, whatever ``PSTRB`` holds
-``PUSH``               Any write pushes, whatever ``PSTRB`` holds
+WC counters            A write with any strobe set clears the whole counter
+``PUSH``               A write with any strobe set pushes
 =====================  ================================================================
+
+A write with every strobe clear writes no byte, so it neither pushes nor
+clears a counter, and a ``PUSH`` write of that kind completes without the
+wait of a push. The decode keeps a flag for it (``write_bytes_r``) next to
+the write bit.
 
 Bits outside the fields of ``DESC0`` to ``DESC2`` and ``IRQ_ENABLE`` are not
 stored and read as zero. An address whose two low bits are not zero is not a

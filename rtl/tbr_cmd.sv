@@ -121,6 +121,7 @@ module tbr_cmd
   reg_sel_e sel_r;
   logic [NUM_CARRIERS-1:0] car_hit_r;
   logic write_r;
+  logic write_bytes_r;  // write with a PSTRB bit set
   logic [NUM_CARRIERS-1:0] abort_req_r;
   logic [PUSH_CNT_W-1:0] push_cnt_r;
   desc_t push_desc_r;
@@ -216,11 +217,13 @@ module tbr_cmd
   // A transfer is decoded in its setup phase. An access phase that arrives
   // without a decoded setup (setup phase during reset) is decoded in its
   // first cycle and completes one cycle later.
+  // A write with every strobe clear writes no byte, so it neither pushes nor
+  // clears a counter.
   assign capture     = i_psel && !pending_r;
   assign access      = i_psel && i_penable && pending_r;
-  assign is_push     = write_r && (sel_r == SEL_PUSH);
+  assign is_push     = write_bytes_r && (sel_r == SEL_PUSH);
   assign complete    = i_rst_n && access && (!is_push || push_cnt_r == PUSH_CNT_W'(PUSH_WAIT));
-  assign reg_write   = complete && write_r;
+  assign reg_write   = complete && write_bytes_r;
   assign o_pready    = complete;
   assign o_pslverr   = complete && (sel_r == SEL_NONE);
   assign o_prdata    = (complete && !write_r) ? read_data : '0;
@@ -228,16 +231,18 @@ module tbr_cmd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r   <= 1'b0;
-      sel_r       <= SEL_NONE;
-      car_hit_r   <= '0;
-      write_r     <= 1'b0;
-      abort_req_r <= '0;
+      pending_r     <= 1'b0;
+      sel_r         <= SEL_NONE;
+      car_hit_r     <= '0;
+      write_r       <= 1'b0;
+      write_bytes_r <= 1'b0;
+      abort_req_r   <= '0;
     end else if (capture) begin
       pending_r <= 1'b1;
       sel_r <= addr_sel;
       car_hit_r <= addr_car;
       write_r <= i_pwrite;
+      write_bytes_r <= i_pwrite && i_pstrb != '0;
       abort_req_r <= (i_pwrite && addr_sel == SEL_ABORT && i_pstrb[0]) ?
           i_pwdata[NUM_CARRIERS-1:0] : '0;
     end else if (complete || !i_psel) begin

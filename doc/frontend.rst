@@ -75,8 +75,8 @@ Descriptor queue
 Each carrier has an 8-entry queue, oldest first, shown whole to tbr_ing as
 ``desc_view_t``. tbr_ing claims entry 0 in the cycle a header takes it and
 pops it with ``i_desc_pop`` one cycle later, at most once a cycle per carrier.
-The pop is registered for timing. From the claiming cycle on, the full rule
-and the ``QUEUE`` register no longer count the entry. The view still shows it
+The pop is registered for timing. From the cycle of the pop on, the full
+rule and the ``QUEUE`` register no longer count the entry. The view still shows it
 for one cycle, so tbr_ing takes the claimed entry off its own copy of the
 view in the cycle of the pop, and a header that follows at once looks up the
 queue as it stands after the claim. A queued descriptor is visible from the cycle after its push

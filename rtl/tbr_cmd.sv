@@ -328,7 +328,7 @@ module tbr_cmd
 
     // tbr_ing registers its pop, so a pop arrives in the cycle after the
     // header that claimed the entry. The full rule and the QUEUE register
-    // count the entry as gone from the header's cycle on.
+    // count the entry as gone from the cycle of the pop on.
     assign queue_count[c] = count_r[c] - QCOUNT_W'(i_desc_pop[c]);
     assign write_index    = QIDX_W'(queue_count[c]);
 

@@ -39,9 +39,14 @@ RW (``DESC0`` to       Only bytes with their strobe set are written
 ``IRQ_ENABLE``)
 W1C (``IRQ_STATUS``)   Only ones in strobed bytes clear
 RW1S (``ABORT``)       The abort bits sit in byte 0 and need ``PSTRB[0]``
-WC counters            Any write clears, whatever ``PSTRB`` holds
-``PUSH``               Any write pushes, whatever ``PSTRB`` holds
+WC counters            A write with any strobe set clears the whole counter
+``PUSH``               A write with any strobe set pushes
 =====================  ================================================================
+
+A write with every strobe clear writes no byte, so it neither pushes nor
+clears a counter, and a ``PUSH`` write of that kind completes without the
+wait of a push. The decode keeps a flag for it (``write_bytes_r``) next to
+the write bit.
 
 Bits outside the fields of ``DESC0`` to ``DESC2`` and ``IRQ_ENABLE`` are not
 stored and read as zero. An address whose two low bits are not zero is not a
@@ -70,8 +75,8 @@ Descriptor queue
 Each carrier has an 8-entry queue, oldest first, shown whole to tbr_ing as
 ``desc_view_t``. tbr_ing claims entry 0 in the cycle a header takes it and
 pops it with ``i_desc_pop`` one cycle later, at most once a cycle per carrier.
-The pop is registered for timing. From the claiming cycle on, the full rule
-and the ``QUEUE`` register no longer count the entry. The view still shows it
+The pop is registered for timing. From the cycle of the pop on, the full
+rule and the ``QUEUE`` register no longer count the entry. The view still shows it
 for one cycle, so tbr_ing takes the claimed entry off its own copy of the
 view in the cycle of the pop, and a header that follows at once looks up the
 queue as it stands after the claim. A queued descriptor is visible from the cycle after its push

@@ -1,4 +1,4 @@
-// Checker bound into tbr_cmd: every counter saturates, holds and clears on a write.
+// Checker bound into tbr_cmd: every counter saturates, holds and clears on a write with a strobe set.
 module tbr_fv_cmd_count
   import tbr_pkg::*;
 #(
@@ -11,6 +11,7 @@ module tbr_fv_cmd_count
     input logic                                  i_penable,
     input logic                                  i_pwrite,
     input logic    [  APB_ADDR_W-1:0]            i_paddr,
+    input logic    [             3:0]            i_pstrb,
     input logic                                  o_pready,
     input logic    [NUM_CARRIERS-1:0]            push_done,
     input logic    [NUM_CARRIERS-1:0]            push_queue,
@@ -39,7 +40,7 @@ module tbr_fv_cmd_count
   logic [COUNTERS-1:0]              clear;
   logic                             write_done;
 
-  assign write_done = i_psel && i_penable && i_pwrite && o_pready;
+  assign write_done = i_psel && i_penable && i_pwrite && o_pready && i_pstrb != '0;
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin

@@ -180,7 +180,7 @@ already prevents it. The other cases led to the changes listed.
        of a truncated symbol stalls the input far beyond one cycle per
        missing RE.
      - medium
-     - Credits sized to the 9-cycle round trip and a 4-entry head FIFO,
+     - Credits sized to the 9-cycle round trip and a 3-entry head FIFO,
        with assertions of both rates.
      - ``robust_full`` close-out bound, rate assertions of tbr_rot in every
        test

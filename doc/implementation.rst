@@ -100,7 +100,7 @@ tbr_egr   24538    3452    12      301.9     425.9     0.0      -6.4     1383.9 
 ========  =======  ======  ======  ========  ========  =======  =======  ===========  ============
 
 The tbr_rot row predates the resizing of its credits (9) and head FIFO
-(4 entries), which adds about 3,600 flops in the large build and has not
+(3 entries), which adds about 3,400 flops in the large build and has not
 been synthesized. The tbr_irc and tbr_llr rows come from the netlists of the ``make synth``
 run below, timed by ``make synth-unit`` in the same folder, and tbr_irc is
 mapped with the area script there. The tbr_qr row comes from its own
@@ -296,7 +296,8 @@ read the RTL before the arithmetic of tbr_irc's factor pipeline moved into
 and before a few type declarations of tbr_rot, tbr_llr and tbr_qr moved into
 their packages. The later tbr_irc has more flops, the operand copies of the factor
 pipeline's parts, and has not been synthesized in the large build. Every
-other unit reads the same logic.
+other unit reads the same logic, except that the head FIFO of tbr_rot then
+had 4 entries, one more than now.
 
 The aim of well under two hours is missed here. The machine was loaded
 about four times over (load average near 30 on 8 cores) by layouts, unit
@@ -587,6 +588,11 @@ black-box instances and are read from the flow's ``synth_stat.txt``, because
 the flow then stops in its ``synth_odb`` step (ORD-2013), as a black box has
 no LEF view. The shells are therefore not laid out, like the glue logic of
 the other units that are laid out by parts.
+
+The tbr_rot netlist was made when its head FIFO had 4 entries. It now has 3,
+one record of 212 bits fewer in the small build, and the netlist has not been
+made again, so the counts of tbr_rot and its shell and the gate-level runs of
+tbr_rot below are of the 4-entry FIFO.
 
 tbr_qr instantiates ``tbr_qr_cordic`` 114 times in the small build, 57 times
 in each of its two steps, so it is laid out as one copy of each distinct

@@ -471,9 +471,9 @@ tbr_rot
   REs arrive about one QR latency ahead of their decomposition, which at
   0.5 RE a cycle is about 160 REs.
 * A head FIFO behind the wait buffer holds the REs read ahead of the issue
-  logic. A read reaches it two cycles after it is issued, so three entries
-  keep one read a cycle going. It has four, because the count check of
-  ``tbr_fifo`` is a constant comparison at a depth of three and fails lint.
+  logic. A read reaches it two cycles after it is issued, and the read
+  credit counts the entries before the pop of the same cycle, so three
+  entries keep one read a cycle going.
 * The multiplier array has 8 complex multipliers in two rows. In the large
   build an RE uses it for two cycles (layers 0 and 1, then 2 and 3). Each
   row is a ``tbr_rot_row``, which registers its row of G and its own copy of

@@ -21,6 +21,7 @@ module tbr_fifo #(
   logic [PTR_W-1:0]            wr_ptr_r;
   logic [PTR_W-1:0]            rd_ptr_r;
   logic [CNT_W-1:0]            count_r;
+  logic [CNT_W:0]              count_nxt;  // one bit wider, so a wrap shows
   logic                        push;
   logic                        pop;
 
@@ -30,6 +31,8 @@ module tbr_fifo #(
   assign o_count = count_r;
   assign push    = i_valid && o_ready;
   assign pop     = o_valid && i_ready;
+
+  assign count_nxt = {1'b0, count_r} + (CNT_W + 1)'(push) - (CNT_W + 1)'(pop);
 
   // POINTERS
   always_ff @(posedge i_clk) begin
@@ -44,7 +47,7 @@ module tbr_fifo #(
       if (pop) begin
         rd_ptr_r <= (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
       end
-      count_r <= count_r + CNT_W'(push) - CNT_W'(pop);
+      count_r <= CNT_W'(count_nxt);
     end
   end
 
@@ -57,8 +60,10 @@ module tbr_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= CNT_W'(DEPTH));
+  // The count is checked before it is stored. At a depth of 2^k - 1 every
+  // value of count_r is in range, and only the wider sum shows a wrap.
+  a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_nxt <= (CNT_W + 1)'(DEPTH));
   a_stable_out : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_valid && !i_ready |=> o_valid && $stable(o_data));
 `endif

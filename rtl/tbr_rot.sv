@@ -23,7 +23,7 @@ module tbr_rot
   localparam int PASS_W = PASSES > 1 ? $clog2(PASSES) : 1;
   localparam int WAIT_DEPTH = 256;
   localparam int WAIT_W = $clog2(WAIT_DEPTH);
-  localparam int HEAD_DEPTH = 4;
+  localparam int HEAD_DEPTH = 3;
   localparam int PIPE = 7;  // operand, product, three sums, round, shift
   localparam int LAT_DEPTH = PIPE + 2;  // the 9-cycle credit round trip
   localparam int ACC_W = ROT_ACC_W;
@@ -144,8 +144,7 @@ module tbr_rot
   );
 
   // A read reaches the head FIFO two cycles after it is issued, so three entries
-  // carry one read a cycle. The FIFO has four because tbr_fifo's own count check
-  // is a constant comparison at a depth of three, which lint rejects.
+  // carry one read a cycle.
   tbr_fifo #(
       .WIDTH($bits(re_rec_t)),
       .DEPTH(HEAD_DEPTH)

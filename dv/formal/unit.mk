@@ -53,11 +53,10 @@ FORMAL_SEEDS ?= 1 2 3
 # Bench waivers: package parameters that other units use, harness outputs and
 # formal-only history registers that no concurrent property reads, blocking
 # stimulus on the falling edge and bench declarations with initial values. The
-# flop FIFO's own count check is constant at DEPTH = 3, where the count width
-# is exactly full. The bench forces two counters close to saturation, which
-# Verilator reports as a second driver.
+# bench forces two counters close to saturation, which Verilator reports as a
+# second driver.
 FORMAL_SVA_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
-	-Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-CMPCONST -Wno-MULTIDRIVEN \
+	-Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-MULTIDRIVEN \
 	--build-jobs 2 -j 2 +define+TBR_BUILD_SMALL --top-module tbr_fv_tb -CFLAGS -O0
 
 FORMAL_JOBS ?= 2

@@ -20,7 +20,7 @@ module tbr_irc_apply
 );
 
   localparam int STAGES = 5;
-  localparam int ACC_W = 2 * SAMPLE_W + 3;
+  localparam int ACC_W = APPLY_ACC_W;
   localparam logic signed [ACC_W-WHITE_FRAC-1:0] SAMPLE_MAX = (ACC_W - WHITE_FRAC)'(32767);
   localparam logic signed [ACC_W-WHITE_FRAC-1:0] SAMPLE_MIN = -(ACC_W - WHITE_FRAC)'(32768);
 

@@ -4,7 +4,7 @@ module tbr_irc_apply_row
   import tbr_irc_pkg::*;
 #(
     parameter  int ROW   = 0,
-    localparam int ACC_W = 2 * SAMPLE_W + 3
+    localparam int ACC_W = APPLY_ACC_W
 ) (
     input  logic                           i_clk,
     input  logic                           i_enable,

@@ -17,6 +17,7 @@ package tbr_irc_pkg;
   localparam int ROW_SCALE_W = 16;  // r_i and its seed
   localparam int NEWTON_W = 28;  // last Newton product of r_i
   localparam int V_W = 47;  // E_ik times r_i
+  localparam int APPLY_ACC_W = 2 * SAMPLE_W + 3;  // row sum of W times a vector
   localparam int LANES = 2;  // elimination lanes per step
   localparam int STEPS = MAX_RX - 1;
   localparam logic signed [WORK_W-1:0] WORK_MAX = WORK_W'((1 << 30) - 1);

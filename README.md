@@ -148,7 +148,7 @@ reorder, wait and tag buffers on fakeregfile macros.
 ### What was run and what was not
 
 - `make test-long` ran whole on this release, 15 passed and 0 failed in 20 minutes with `JOBS=2`.
-- `make synth` ran as one target and passes: every part synthesized, the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists, the other units linked with their real logic, and every link timed at both corners. It read the RTL before tbr_irc's factor pipeline was cut into parts for layout, and the current tbr_irc has not been synthesized in the large build.
+- `make synth` ran as one target and passes: every part synthesized, the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists, the other units linked with their real logic, and every link timed at both corners. It read the RTL before tbr_irc's factor pipeline was cut into parts for layout and while the head FIFO of tbr_rot had 4 entries, and the current tbr_irc has not been synthesized in the large build.
 - `make pnr` passes on tbr_cmd, tbr_egr and tbr_disp (second attempt), laid out whole, and on the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row and tbr_qr_cordic. Units past the 40,000-cell guide are laid out by one copy of each distinct part (`PNR_PARTS_<unit>`, with the parameters of the instance it stands for), because routing takes about an hour per 30,000 cells here: tbr_llr by its leaf and bit, tbr_rot by its row, tbr_srch by its expansion unit and list, tbr_qr by its scaling, pivot, widest CORDIC stage and output stage, and tbr_irc by its widest whitening row, group store, lane half, row root and scale entry. The glue left in each of these units' own modules is not laid out. The runs of tbr_ing, tbr_srch_expand, tbr_list, tbr_qr_scale, tbr_qr_pivot, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry had not finished when this release was cut. None has failed a check.
 - `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr, and each of them fails with `GATE_ARGS=+no_reset`, as it must. tbr_irc (1.08 million cells) and tbr_qr are too large to simulate whole here and are checked by parts (`PART=...`), each part with the rest of its unit at RTL level. It passes on the shells of both units, on the factor, first step, lane and vector multiplier of tbr_irc, and on the scaling, first step, pivot, CORDIC stage and output stage of tbr_qr. It has not run on the row scaling of tbr_irc (`tbr_irc_scale`). The tbr_irc parts were checked before its lane and row scaling were cut into smaller modules for layout.
 - `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp, tbr_llr and tbr_rot, with our own flop models in place of the platform's, which raced in Verilator. By parts it passes on the shells of tbr_irc and tbr_qr and on every part of tbr_qr, and has not run on the parts of tbr_irc. It has not run on tbr_srch with these flop models (its earlier run stopped at the test time limit). The whole small-build netlist has not been simulated.
@@ -160,7 +160,6 @@ reorder, wait and tag buffers on fakeregfile macros.
 - Layout has not finished on tbr_ing, tbr_srch_expand, tbr_list, tbr_qr_scale, tbr_qr_pivot, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry, so these have no verdict. tbr_ing's earlier runs were stopped by a lack of memory and a shutdown of the machine. `tbr_list` is 7% past the 40,000-cell guide and is laid out whole with `PNR_MAX_CELLS=45000`. tbr_cmd and tbr_egr were laid out with a hold margin of 10 ps, before it was raised to 30 ps, and were not run again.
 - tbr_irc and tbr_qr are simulated at gate level by parts only. The reset check has not run on the row scaling of tbr_irc (`tbr_irc_scale`), and the top-level test has not run on the parts of tbr_irc. A top-level build around any netlist of tbr_irc takes about 50 minutes, and `smoke` has no irc=1 symbol, so the whitening path of tbr_irc has not run at gate level. The gate-level top-level test has not run on tbr_srch with the flop models. Its earlier run, with the platform's flop models, stopped at the test time limit.
 - `make synth` took 3 hours 27 minutes against the aim of well under two hours, on a machine loaded about four times over, with tbr_qr's Yosys run (3 hours 2 minutes) the longest chain. Its time on a quiet machine has not been measured. It read tbr_irc before the factor pipeline was cut into parts for layout.
-- The head FIFO of tbr_rot has 4 entries where 3 would do, because the count assertion of `tbr_fifo` fails lint at a depth of 2^k - 1.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - `.ci/run` took 65 minutes on 2 cores of this machine for the previous release, inside the 120-minute limit but over the half-hour aim. This release needs 9,319 CPU seconds (7,554 before), mostly in the mutant stage (46 CPU minutes), the proofs (34) and the tests (31), so it has not been timed on 2 cores.

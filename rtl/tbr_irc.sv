@@ -363,7 +363,7 @@ module tbr_irc
 `ifndef SYNTHESIS
   // Records inside the unit: never an output from an empty unit, and never
   // more than the buffers hold.
-  localparam int RE_CAPACITY = RE_DEPTH + 2 + 5 + 2;
+  localparam int RE_CAPACITY = RE_DEPTH + 2 + 6 + 2;
   localparam int GROUP_CAPACITY = GROUP_DEPTH + 2 + 2 + 2;
 
   logic [7:0] re_inside_r;

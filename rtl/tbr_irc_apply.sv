@@ -19,7 +19,7 @@ module tbr_irc_apply
     output logic    [SIDE_W-1:0] o_side
 );
 
-  localparam int STAGES = 5;
+  localparam int STAGES = 6;
   localparam int ACC_W = APPLY_ACC_W;
   localparam logic signed [ACC_W-WHITE_FRAC-1:0] SAMPLE_MAX = (ACC_W - WHITE_FRAC)'(32767);
   localparam logic signed [ACC_W-WHITE_FRAC-1:0] SAMPLE_MIN = -(ACC_W - WHITE_FRAC)'(32768);
@@ -35,7 +35,7 @@ module tbr_irc_apply
   logic        [STAGES-1:0]                 valid_r;
   carry_t                                   carry_r [STAGES];
 
-  // STAGES 1 TO 4: ROW PRODUCTS AND SUMS
+  // STAGES 1 TO 5: ROW OPERANDS, PRODUCTS AND SUMS
   // Row i takes the lower triangle of w, columns 0 to i.
   logic signed [MAX_RX-1:0][1:0][ACC_W-1:0] row_sum;
 
@@ -51,7 +51,7 @@ module tbr_irc_apply
     );
   end
 
-  // STAGE 5: ROUNDING AND SATURATION
+  // STAGE 6: ROUNDING AND SATURATION
   function automatic logic [SAMPLE_W-1:0] round_sample(input logic signed [ACC_W-1:0] acc);
     logic signed [ACC_W-WHITE_FRAC-1:0] value;
     value = (ACC_W - WHITE_FRAC)'(acc >>> WHITE_FRAC);
@@ -68,11 +68,11 @@ module tbr_irc_apply
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
       for (int i = 0; i < MAX_RX; i++) begin
-        if (carry_r[3].whiten && (RX_W'(i) < carry_r[3].rx)) begin
+        if (carry_r[STAGES-2].whiten && (RX_W'(i) < carry_r[STAGES-2].rx)) begin
           out_r[i].re <= round_sample(row_sum[i][0]);
           out_r[i].im <= round_sample(row_sum[i][1]);
         end else begin
-          out_r[i] <= carry_r[3].x[i];
+          out_r[i] <= carry_r[STAGES-2].x[i];
         end
       end
     end

@@ -1,4 +1,4 @@
-// One row of the whitening product, from its complex products to its unrounded sum.
+// One row of the whitening product, from its operands to its unrounded sum.
 module tbr_irc_apply_row
   import tbr_pkg::*;
   import tbr_irc_pkg::*;
@@ -20,7 +20,20 @@ module tbr_irc_apply_row
 
   typedef logic signed [PROD_W-1:0] prod_t;
 
-  // STAGE 1: PRODUCTS
+  // STAGE 1: OPERANDS
+  // Registered here because tbr_irc drives the ports through its column and
+  // FIFO read muxes, which must not share a stage with the multiply.
+  cplx16_t [ROW:0] w_r;
+  cplx16_t [ROW:0] x_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      w_r <= i_w;
+      x_r <= i_x;
+    end
+  end
+
+  // STAGE 2: PRODUCTS
   // rr, ii, ri and ir products of w[ROW][j] and x[j]. The columns past the
   // diagonal hold zero.
   prod_t [MAX_RX-1:0][3:0] prod_r;
@@ -28,10 +41,10 @@ module tbr_irc_apply_row
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
       for (int j = 0; j <= ROW; j++) begin
-        prod_r[j][0] <= i_w[j].re * i_x[j].re;
-        prod_r[j][1] <= i_w[j].im * i_x[j].im;
-        prod_r[j][2] <= i_w[j].re * i_x[j].im;
-        prod_r[j][3] <= i_w[j].im * i_x[j].re;
+        prod_r[j][0] <= w_r[j].re * x_r[j].re;
+        prod_r[j][1] <= w_r[j].im * x_r[j].im;
+        prod_r[j][2] <= w_r[j].re * x_r[j].im;
+        prod_r[j][3] <= w_r[j].im * x_r[j].re;
       end
       for (int j = ROW + 1; j < MAX_RX; j++) begin
         prod_r[j] <= '0;
@@ -39,7 +52,7 @@ module tbr_irc_apply_row
     end
   end
 
-  // STAGE 2: COMPLEX TERMS
+  // STAGE 3: COMPLEX TERMS
   logic signed [MAX_RX-1:0][1:0][TERM_W-1:0] term_r;
 
   always_ff @(posedge i_clk) begin
@@ -51,7 +64,7 @@ module tbr_irc_apply_row
     end
   end
 
-  // STAGE 3: PAIR SUMS
+  // STAGE 4: PAIR SUMS
   logic signed [1:0][1:0][HALF_W-1:0] half_r;
 
   always_ff @(posedge i_clk) begin
@@ -63,7 +76,7 @@ module tbr_irc_apply_row
     end
   end
 
-  // STAGE 4: ROW SUM
+  // STAGE 5: ROW SUM
   logic signed [1:0][ACC_W-1:0] acc_r;
 
   always_ff @(posedge i_clk) begin

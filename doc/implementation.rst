@@ -663,9 +663,10 @@ operands and the shift (190 more flops per lane, six lanes), and each entry
 forms its own copy of r_i (96 more flops). Each entry also registers its own magnitude, where the
 row scaling registered only their OR (423 more flops). The glue in
 ``tbr_irc``, ``tbr_irc_apply``, ``tbr_irc_factor``, ``tbr_irc_step``,
-``tbr_irc_lane`` and ``tbr_irc_scale`` is not laid out. Note that the
-products of ``tbr_irc_apply_row`` still take their operands straight from its
-ports, as they did before the row was moved out of ``tbr_irc_apply``.
+``tbr_irc_lane`` and ``tbr_irc_scale`` is not laid out. The products of
+``tbr_irc_apply_row`` are fed from registers of their own part as well
+(64 flops per complex product, one more stage in ``tbr_irc_apply``), because
+tbr_irc drives its ports through column and FIFO read muxes.
 
 Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, parasitics
 from OpenRCX). tbr_cmd and tbr_egr were laid out earlier, with a hold margin

@@ -301,16 +301,19 @@ The multipliers are 144 in the six lanes, 28 in the row scales, 40 in V, and
 40 each in the H and RE vector multipliers. The H multiplier is busy for
 MAX_LAYERS of every 8 cycles and the lanes for 3 to 6.
 
-The vector multiplier has five stages: 40 real products, complex terms, two
-adder levels and the rounding. The first four stages of each output row are a
-module of their own (``tbr_irc_apply_row``), so that the widest row can be
-laid out alone, while the rounding and the values carried alongside stay in
-``tbr_irc_apply``. One instance serves the REs at one a cycle and
-a second one the H columns, one column a cycle. A group's latency from the
-cycle it is taken to the cycle its record is first offered is 76 cycles in the
-large build and 74 in the small build, within the unit's share of 96 cycles
-of the latency budget. REs wait in the wait buffer (64 records) for their
-group's factor.
+The vector multiplier has six stages: operand registers, 40 real products,
+complex terms, two adder levels and the rounding. The first five stages of
+each output row are a module of their own (``tbr_irc_apply_row``), so that
+the widest row can be laid out alone, while the rounding and the values
+carried alongside stay in ``tbr_irc_apply``. The row registers its operands
+before the products because its inputs come through the column select of the
+H side and the factor FIFO and factor select of the RE side. One instance
+serves the REs at one a cycle and a second one the H columns, one column a
+cycle. Each stops as a whole while a result is due and its output FIFO is
+full. A group's latency from the cycle it is taken to the cycle its record is
+first offered is 77 cycles in the large build and 75 in the small build,
+within the unit's share of 96 cycles of the latency budget. REs wait in the
+wait buffer (64 records) for their group's factor.
 
 Verification
 ------------
@@ -348,7 +351,7 @@ with seeds 1 to 3 and ``IRC_MODEL=1``.
 =============================================  ===============  ===============
 Figure                                         Large build      Small build
 =============================================  ===============  ===============
-Group latency, taken to offered                76 cycles        74 cycles
+Group latency, taken to offered                77 cycles        75 cycles
 RE output at line rate (4 REs every 8 cycles)  0.501 RE/cycle   0.501 RE/cycle
 Worst whitened H error, against its bound      0.49             0.49
 Worst whitened y error, against its bound      0.49             0.48

@@ -346,15 +346,15 @@ Measured with ``make test-irc`` (seeds 1 and 2) in Verilator 5.052 with
 assertions on. Each run checks 1,250 groups and about 5,000 REs. Seeds 3 to
 8 were run by hand with the same outcome. Every group, flag and RE also
 matched the reference model's tbr_irc functions bit for bit in both builds
-with seeds 1 to 3 and ``IRC_MODEL=1``.
+with seeds 1 to 8 and ``IRC_MODEL=1``.
 
 =============================================  ===============  ===============
 Figure                                         Large build      Small build
 =============================================  ===============  ===============
 Group latency, taken to offered                77 cycles        75 cycles
 RE output at line rate (4 REs every 8 cycles)  0.501 RE/cycle   0.501 RE/cycle
-Worst whitened H error, against its bound      0.49             0.49
-Worst whitened y error, against its bound      0.49             0.48
-Largest W part implied by q                    16402 to 32768   16386 to 32768
+Worst whitened H error, against its bound      0.49             0.48
+Worst whitened y error, against its bound      0.49             0.49
+Largest W part implied by q                    16391 to 32768   16388 to 32768
 =============================================  ===============  ===============
 

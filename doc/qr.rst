@@ -217,20 +217,25 @@ n    Level 1 pairs                    Level 2     Level 3     Rows sitting out
 This is seven pair rotations at n = 8 (four, two and one) and n - 1 in
 general. Each level has 14 micro-rotations, i = 0 to 13.
 
+Every shifted term of a micro-rotation or of a gain factor is rounded half
+up, ``rs(x, i) = rnd(x, i)`` for i >= 1 and ``rs(x, 0) = x``. A floor shift
+would pull every update towards minus infinity, and over the 56 updates of a
+step this bias reaches G on channels whose entries are a few LSBs.
+
 * Phase level, pre-rotation of row r < n. With (x, y) the pivot's entry in
   row r: if x >= 0 nothing changes. If x < 0 and y >= 0, every column's entry
   (re, im) becomes (im, -re). If x < 0 and y < 0, it becomes (-im, re).
 * Phase level, micro-rotation i of row r < n. ``d = +1`` if the pivot's
   imaginary part in row r is >= 0, else -1. Every column's entry becomes
-  ``re' = re + d * (im >>> i)`` and ``im' = im - d * (re >>> i)``, both
+  ``re' = re + d * rs(im, i)`` and ``im' = im - d * rs(re, i)``, both
   computed from the values before the micro-rotation.
 * Real level, micro-rotation i of the row pair (ra, rb). ``d = +1`` if the
   real part of the pivot's row rb is >= 0, else -1. In every column, and
   separately for the real parts and for the imaginary parts,
-  ``u' = u + d * (w >>> i)`` and ``w' = w - d * (u >>> i)``, where u is the
+  ``u' = u + d * rs(w, i)`` and ``w' = w - d * rs(u, i)``, where u is the
   entry of row ra and w that of row rb.
 * Real level, micro-rotation i of a row that sits the level out. For
-  i = 0 to 3, every column's entry becomes ``x' = x + (x >>> s[i])`` with
+  i = 0 to 3, every column's entry becomes ``x' = x + rs(x, s[i])`` with
   s = (1, 4, 5, 9), for the real and the imaginary part separately. For
   i = 4 to 13 the row is unchanged.
 
@@ -285,7 +290,7 @@ After the renormalization                 A^4 N / 8 + 1        s25
                                           < 2^23.423
 ========================================  ===================  ======
 
-The truncation of the shifts moves an entry by a few LSBs at most, far inside
+The rounding of the shifts moves an entry by a few LSBs at most, far inside
 every margin, so no format ever wraps. A model with wider integers gives the
 same bits.
 

@@ -26,6 +26,28 @@ module tbr_qr_cordic
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
+  // Every shifted term is rounded half up. The rounding bit enters the adder
+  // as its carry-in, so each update stays one add.
+  function automatic logic round_bit(input wide_t value, input int shift);
+    if (shift == 0) return 1'b0;
+    return value[shift-1];
+  endfunction
+
+  function automatic wide_t add_rounded(input wide_t base, input wide_t value, input int shift);
+    wide_t term;
+    term = value >>> shift;
+    return base + term + round_bit(value, shift);
+  endfunction
+
+  // Written as base + ~term + !round, because Yosys maps base - term - round
+  // to a three-input sum.
+  function automatic wide_t subtract_rounded(input wide_t base, input wide_t value,
+                                             input int shift);
+    wide_t term;
+    term = ~(value >>> shift);
+    return base + term + !round_bit(value, shift);
+  endfunction
+
   // Row roles of a real level: the upper row of a pair, the lower row, or a row that sits out
   function automatic bit is_upper(input int row);
     return (row % (2 * STRIDE) == 0) && (row + STRIDE < ROWS);
@@ -105,28 +127,28 @@ module tbr_qr_cordic
         endcase
       end else if (LEVEL == 0) begin
         if (dir[row]) begin
-          re_nxt[row] = re[row] + (im[row] >>> ITER);
-          im_nxt[row] = im[row] - (re[row] >>> ITER);
+          re_nxt[row] = add_rounded(re[row], im[row], ITER);
+          im_nxt[row] = subtract_rounded(im[row], re[row], ITER);
         end else begin
-          re_nxt[row] = re[row] - (im[row] >>> ITER);
-          im_nxt[row] = im[row] + (re[row] >>> ITER);
+          re_nxt[row] = subtract_rounded(re[row], im[row], ITER);
+          im_nxt[row] = add_rounded(im[row], re[row], ITER);
         end
       end else if (is_upper(row)) begin
         if (dir[row]) begin
-          re_nxt[row]               = re[row] + (re[(row+STRIDE)%ROWS] >>> ITER);
-          re_nxt[(row+STRIDE)%ROWS] = re[(row+STRIDE)%ROWS] - (re[row] >>> ITER);
-          im_nxt[row]               = im[row] + (im[(row+STRIDE)%ROWS] >>> ITER);
-          im_nxt[(row+STRIDE)%ROWS] = im[(row+STRIDE)%ROWS] - (im[row] >>> ITER);
+          re_nxt[row]               = add_rounded(re[row], re[(row+STRIDE)%ROWS], ITER);
+          re_nxt[(row+STRIDE)%ROWS] = subtract_rounded(re[(row+STRIDE)%ROWS], re[row], ITER);
+          im_nxt[row]               = add_rounded(im[row], im[(row+STRIDE)%ROWS], ITER);
+          im_nxt[(row+STRIDE)%ROWS] = subtract_rounded(im[(row+STRIDE)%ROWS], im[row], ITER);
         end else begin
-          re_nxt[row]               = re[row] - (re[(row+STRIDE)%ROWS] >>> ITER);
-          re_nxt[(row+STRIDE)%ROWS] = re[(row+STRIDE)%ROWS] + (re[row] >>> ITER);
-          im_nxt[row]               = im[row] - (im[(row+STRIDE)%ROWS] >>> ITER);
-          im_nxt[(row+STRIDE)%ROWS] = im[(row+STRIDE)%ROWS] + (im[row] >>> ITER);
+          re_nxt[row]               = subtract_rounded(re[row], re[(row+STRIDE)%ROWS], ITER);
+          re_nxt[(row+STRIDE)%ROWS] = add_rounded(re[(row+STRIDE)%ROWS], re[row], ITER);
+          im_nxt[row]               = subtract_rounded(im[row], im[(row+STRIDE)%ROWS], ITER);
+          im_nxt[(row+STRIDE)%ROWS] = add_rounded(im[(row+STRIDE)%ROWS], im[row], ITER);
         end
       end else if (!is_lower(row) && ITER < FACTORS) begin
         // Sitting out: the constant gain factor keeps the row at the level's scale.
-        re_nxt[row] = re[row] + (re[row] >>> factor_shift(ITER));
-        im_nxt[row] = im[row] + (im[row] >>> factor_shift(ITER));
+        re_nxt[row] = add_rounded(re[row], re[row], factor_shift(ITER));
+        im_nxt[row] = add_rounded(im[row], im[row], factor_shift(ITER));
       end
     end
   end

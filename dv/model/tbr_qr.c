@@ -8,11 +8,6 @@
 #define MAX_COLS (TBR_MAX_LAYERS_ANY + TBR_MAX_RX)
 #define ITERATIONS 14
 
-/* entry widths between steps and at the end of each level */
-#define STEP_BITS 25
-#define PHASE_BITS 26
-#define LEVEL_BITS(level) ((level) < 2 ? 26 : (level) == 2 ? 27 : 28)
-
 static int64_t rnd(int64_t x, int n)
 {
   return (x + ((int64_t)1 << (n - 1))) >> n;
@@ -26,16 +21,6 @@ static int64_t sat16(int64_t v)
 static int64_t clamp(int64_t v, int64_t low, int64_t high)
 {
   return v < low ? low : v > high ? high : v;
-}
-
-/* Entries wrap at the width of the stage that holds them, as the registers
- * do. The ranges keep every entry inside its width, so the wrap should never
- * act. */
-static int64_t wrap(int64_t v, int bits)
-{
-  const int64_t half = (int64_t)1 << (bits - 1);
-  v &= 2 * half - 1;
-  return v >= half ? v - 2 * half : v;
 }
 
 /* PER-QAM CONSTANTS */
@@ -87,6 +72,8 @@ static int count_leading_zeros(uint32_t v)
 }
 
 /* MATRIX */
+/* Entries are held at full width. The stage formats never overflow, so the
+ * RTL gives the same bits, and an overflow there shows as a mismatch. */
 typedef struct {
   int64_t re[MAX_COLS][ROWS];
   int64_t im[MAX_COLS][ROWS];
@@ -100,16 +87,16 @@ static void phase_level(matrix *a, int pivot, int live)
     if (x < 0)
       for (int c = 0; c < a->cols; c++) {
         int64_t re = a->re[c][r], im = a->im[c][r];
-        a->re[c][r] = wrap(y >= 0 ? im : -im, STEP_BITS);
-        a->im[c][r] = wrap(y >= 0 ? -re : re, STEP_BITS);
+        a->re[c][r] = y >= 0 ? im : -im;
+        a->im[c][r] = y >= 0 ? -re : re;
       }
 
     for (int i = 0; i < ITERATIONS; i++) {
       int64_t d = a->im[pivot][r] >= 0 ? 1 : -1;
       for (int c = 0; c < a->cols; c++) {
         int64_t re = a->re[c][r], im = a->im[c][r];
-        a->re[c][r] = wrap(re + d * (im >> i), PHASE_BITS);
-        a->im[c][r] = wrap(im - d * (re >> i), PHASE_BITS);
+        a->re[c][r] = re + d * (im >> i);
+        a->im[c][r] = im - d * (re >> i);
       }
     }
   }
@@ -122,7 +109,7 @@ static void phase_level(matrix *a, int pivot, int live)
 static void real_level(matrix *a, int pivot, int live, int level)
 {
   static const int sit_out_shift[4] = {1, 4, 5, 9};
-  const int span = 1 << (level - 1), bits = LEVEL_BITS(level);
+  const int span = 1 << (level - 1);
   int paired[ROWS] = {0};
   for (int ra = 0; ra + span < live; ra += 2 * span)
     paired[ra] = paired[ra + span] = 1;
@@ -133,12 +120,12 @@ static void real_level(matrix *a, int pivot, int live, int level)
       int64_t d = a->re[pivot][rb] >= 0 ? 1 : -1;
       for (int c = 0; c < a->cols; c++) {
         int64_t u = a->re[c][ra], w = a->re[c][rb];
-        a->re[c][ra] = wrap(u + d * (w >> i), bits);
-        a->re[c][rb] = wrap(w - d * (u >> i), bits);
+        a->re[c][ra] = u + d * (w >> i);
+        a->re[c][rb] = w - d * (u >> i);
         u = a->im[c][ra];
         w = a->im[c][rb];
-        a->im[c][ra] = wrap(u + d * (w >> i), bits);
-        a->im[c][rb] = wrap(w - d * (u >> i), bits);
+        a->im[c][ra] = u + d * (w >> i);
+        a->im[c][rb] = w - d * (u >> i);
       }
     }
 
@@ -148,8 +135,8 @@ static void real_level(matrix *a, int pivot, int live, int level)
       if (paired[r])
         continue;
       for (int c = 0; c < a->cols; c++) {
-        a->re[c][r] = wrap(a->re[c][r] + (a->re[c][r] >> sit_out_shift[i]), bits);
-        a->im[c][r] = wrap(a->im[c][r] + (a->im[c][r] >> sit_out_shift[i]), bits);
+        a->re[c][r] += a->re[c][r] >> sit_out_shift[i];
+        a->im[c][r] += a->im[c][r] >> sit_out_shift[i];
       }
     }
   }
@@ -275,8 +262,8 @@ void tbr_qr_group(const tbr_build *b, const tbr_grp *in, tbr_qr_rec *out)
 
     for (int c = 0; c < a.cols; c++) {
       for (int r = 0; r < live; r++) {
-        a.re[c][r] = wrap(rnd(a.re[c][r], 3), STEP_BITS);
-        a.im[c][r] = wrap(rnd(a.im[c][r], 3), STEP_BITS);
+        a.re[c][r] = rnd(a.re[c][r], 3);
+        a.im[c][r] = rnd(a.im[c][r], 3);
       }
       int shift = c < ML ? 6 + extra[c] : 6;
       sv_re[c][k] = sat16(rnd(a.re[c][0], shift));

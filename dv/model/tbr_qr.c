@@ -13,6 +13,12 @@ static int64_t rnd(int64_t x, int n)
   return (x + ((int64_t)1 << (n - 1))) >> n;
 }
 
+/* micro-rotation term, rounded half up */
+static int64_t rs(int64_t x, int i)
+{
+  return i ? rnd(x, i) : x;
+}
+
 static int64_t sat16(int64_t v)
 {
   return v < -32768 ? -32768 : v > 32767 ? 32767 : v;
@@ -95,8 +101,8 @@ static void phase_level(matrix *a, int pivot, int live)
       int64_t d = a->im[pivot][r] >= 0 ? 1 : -1;
       for (int c = 0; c < a->cols; c++) {
         int64_t re = a->re[c][r], im = a->im[c][r];
-        a->re[c][r] = re + d * (im >> i);
-        a->im[c][r] = im - d * (re >> i);
+        a->re[c][r] = re + d * rs(im, i);
+        a->im[c][r] = im - d * rs(re, i);
       }
     }
   }
@@ -120,12 +126,12 @@ static void real_level(matrix *a, int pivot, int live, int level)
       int64_t d = a->re[pivot][rb] >= 0 ? 1 : -1;
       for (int c = 0; c < a->cols; c++) {
         int64_t u = a->re[c][ra], w = a->re[c][rb];
-        a->re[c][ra] = u + d * (w >> i);
-        a->re[c][rb] = w - d * (u >> i);
+        a->re[c][ra] = u + d * rs(w, i);
+        a->re[c][rb] = w - d * rs(u, i);
         u = a->im[c][ra];
         w = a->im[c][rb];
-        a->im[c][ra] = u + d * (w >> i);
-        a->im[c][rb] = w - d * (u >> i);
+        a->im[c][ra] = u + d * rs(w, i);
+        a->im[c][rb] = w - d * rs(u, i);
       }
     }
 
@@ -135,8 +141,8 @@ static void real_level(matrix *a, int pivot, int live, int level)
       if (paired[r])
         continue;
       for (int c = 0; c < a->cols; c++) {
-        a->re[c][r] += a->re[c][r] >> sit_out_shift[i];
-        a->im[c][r] += a->im[c][r] >> sit_out_shift[i];
+        a->re[c][r] += rs(a->re[c][r], sit_out_shift[i]);
+        a->im[c][r] += rs(a->im[c][r], sit_out_shift[i]);
       }
     }
   }

@@ -578,21 +578,17 @@ tbr_qr latency, group taken to record offered        309 cycles       161 cycles
 Group spacing when fed back to back                  8 cycles         8 cycles
 Groups outstanding, at most                          64               64
 tbr_rot output rate, groups of 4 REs at full rate    0.50 RE/cycle    0.50 RE/cycle
-Worst forward R error, against its tolerance         0.60             0.39
-Worst forward sigma G error, against its tolerance   0.98             0.42
-Worst backward error, against its tolerance          0.77             0.79
+Worst forward R error, against its tolerance         0.40             0.39
+Worst forward sigma G error, against its tolerance   0.53             0.42
+Worst backward error, against its tolerance          0.79             0.79
 ===================================================  ===============  ===============
 
-``make test-qr-tiny`` fails. At seed 1, 6 of the near-zero groups exceed the
-forward sigma G tolerance, while RTL and model agree bit for bit. The cause is the
-rounding of the factors of a row that sits a level out. Each factor adds
-``x >>> s``, which rounds towards minus infinity, so an entry of -1 becomes
--5 after the four factors while +1 stays 1. In a group whose entries are a
-few LSBs this noise reaches the G columns. In a run of the model alone on 60,000 such
-groups, outside any make target, 184 exceeded the tolerance, against 16 with
-the full pair rotations of the earlier design. Carrying guard bits through the four factors and rounding
-once would remove the bias. It has not been done, and the test is listed as
-a known issue.
+``make test-qr-tiny`` passes at seed 1, with the worst forward sigma G error
+of its near-zero groups at 0.50 of the tolerance, and RTL and model agree bit
+for bit. Seeds 2, 3 and 4, run by hand on the same bench, gave 0.42, 0.48 and
+0.45. Before the shifted terms were rounded half up, 6 of these groups
+exceeded the tolerance at seed 1, because a floor shift took an entry of -1
+to -5 over the four sit-out factors.
 
 The flag rates below count groups with at least one flagged layer, which is
 what the rank counter counts. They were measured with

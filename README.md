@@ -156,7 +156,6 @@ reorder, wait and tag buffers on fakeregfile macros.
 
 ## Known issues
 
-- `make test-qr-tiny` fails, and is listed as a known issue. A row of tbr_qr that sits a level out is scaled by four shift-and-add factors whose shifts round towards minus infinity, so on near-zero 1024-QAM channels (entries of about one input LSB) a few groups in 3,000 exceed the QR bench's forward sigma G tolerance. RTL and model agree bit for bit, and the accuracy targets hold. Carrying guard bits through the four factors would remove the bias.
 - Layout has not finished on tbr_ing, tbr_srch_expand, tbr_list, tbr_qr_scale, tbr_qr_pivot, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry, so these have no verdict. tbr_ing's earlier runs were stopped by a lack of memory and a shutdown of the machine. `tbr_list` is 7% past the 40,000-cell guide and is laid out whole with `PNR_MAX_CELLS=45000`. tbr_cmd and tbr_egr were laid out with a hold margin of 10 ps, before it was raised to 30 ps, and were not run again.
 - tbr_irc and tbr_qr are simulated at gate level by parts only. The reset check has not run on the row scaling of tbr_irc (`tbr_irc_scale`), and the top-level test has not run on the parts of tbr_irc. A top-level build around any netlist of tbr_irc takes about 50 minutes, and `smoke` has no irc=1 symbol, so the whitening path of tbr_irc has not run at gate level. The gate-level top-level test has not run on tbr_srch with the flop models. Its earlier run, with the platform's flop models, stopped at the test time limit.
 - `make synth` took 3 hours 27 minutes against the aim of well under two hours, on a machine loaded about four times over, with tbr_qr's Yosys run (3 hours 2 minutes) the longest chain. Its time on a quiet machine has not been measured. It read tbr_irc before the factor pipeline was cut into parts for layout.

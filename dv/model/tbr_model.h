@@ -60,12 +60,16 @@ int tbr_model_re_flags(tbr_model *m, int carrier, int index, int *sat, int *rank
  *
  * The model handles a beat completely when it is accepted. CNT_SAT, CNT_RANK,
  * CNT_CAP and causes 2 to 4 therefore count REs when the model outputs them,
- * and equal the hardware's once it has drained. Causes 5 and 6 set at the
- * event, and a read sees the events of a beat of its own cycle, which the
- * hardware shows a cycle later. ABORT always reads 0, because the hardware's
- * abort time is not visible at this level. A header that closes out queued
- * descriptors counts every close-out at once, so an abort during the
- * hardware's close-out can leave CNT_FRAMING below the model's.
+ * and equal the hardware's once it has drained. A read returns the state
+ * before the beats of its own cycle only when it is called ahead of them, as
+ * the testbench does. Framing errors and causes 5 and 6 are counted at the
+ * beat, so a read in the cycle after it sees them a cycle before the hardware
+ * shows them. ABORT always reads 0, because the hardware's abort time is not
+ * visible at this level. A header that closes out queued descriptors takes
+ * them off the queue and counts every close-out at once, while the hardware
+ * takes them one at a time, so QUEUE, the full rule and CNT_FRAMING can
+ * differ during such a close-out, and an abort during it can leave
+ * CNT_FRAMING below the model's.
  *
  * DPI (tbr_model_dpi.c), in SystemVerilog:
  *

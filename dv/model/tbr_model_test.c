@@ -174,7 +174,24 @@ static void test_registers(int small)
   d.cap = 99;
   check(push(m, 0, &d) == TBR_REJ_CAP, "field rules come before the full rule");
 
+  /* any strobe clears a whole counter, and no strobe changes nothing */
+  for (int i = 0; i < 300; i++)
+    push(m, 0, &d);
+  value = read_reg(m, TBR_CNT_REJECT(0));
+  check(value == (uint32_t)n + 302, "CNT_REJECT counts past one byte (%u)", value);
+  check(tbr_model_apb_write(m, TBR_CNT_REJECT(0), 0xFFFFFFFFu, 0) == 0, "no-strobe write mapped");
+  check(read_reg(m, TBR_CNT_REJECT(0)) == value, "CNT_REJECT kept by a write with no strobe");
+  tbr_model_apb_write(m, TBR_CNT_REJECT(0), 0, 0x8);
+  check(read_reg(m, TBR_CNT_REJECT(0)) == 0, "CNT_REJECT cleared whole by a byte 3 strobe");
+  check(tbr_model_apb_write(m, 0x134, 0, 0) == 1, "no-strobe write unmapped");
+  tbr_model_apb_write(m, TBR_PUSH(0), 0xFFFFFFFFu, 0);
+  check(read_reg(m, TBR_PUSH_STATUS(0)) == TBR_REJ_CAP && read_reg(m, TBR_CNT_REJECT(0)) == 0,
+        "PUSH with no strobe does not push");
+  tbr_model_apb_write(m, TBR_PUSH(0), 0, 0x4);
+  check(read_reg(m, TBR_CNT_REJECT(0)) == 1, "PUSH with one strobe pushes");
+
   /* clear and interrupt */
+  push(m, 0, &d);
   write_reg(m, TBR_CNT_REJECT(0), 0);
   check(read_reg(m, TBR_CNT_REJECT(0)) == 0, "CNT_REJECT cleared");
   write_reg(m, TBR_IRQ_ENABLE, 0);
@@ -185,6 +202,12 @@ static void test_registers(int small)
   check(read_reg(m, TBR_IRQ_STATUS) & 1u, "W1C needs the strobe of the byte");
   write_reg(m, TBR_IRQ_STATUS, 0xFFFFFFFFu);
   check(read_reg(m, TBR_IRQ_STATUS) == 0 && !tbr_model_irq(m), "W1C clears");
+
+  /* ABORT bits of no built carrier and writes with no strobe abort nothing */
+  tbr_model_apb_write(m, TBR_ABORT, 0xFFFFFFFFu, 0);
+  tbr_model_apb_write(m, TBR_ABORT, small ? 0xFFFFFFFEu : 0xFFFFFFFCu, 0xF);
+  check(read_reg(m, TBR_QUEUE(0)) == 8 && read_reg(m, TBR_IRQ_STATUS) == 0,
+        "ABORT bits outside the built carriers ignored");
 
   /* abort empties the queue and sets cause 6 */
   write_reg(m, TBR_ABORT, 1);
@@ -1069,7 +1092,7 @@ static void test_framing(int small)
   d.symbol = 0;
   build_symbol(0, &d, 0, 100, 1.0, sent);
   tbr_model_in_beat(m, beats[0].data, 0, beats[0].user);
-  tbr_model_apb_write(m, TBR_PUSH(0), 0, 0);
+  tbr_model_apb_write(m, TBR_PUSH(0), 0, 0xF);
   tbr_model_clock(m);
   check(read_reg(m, TBR_PUSH_STATUS(0)) == TBR_REJ_QUEUE_FULL, "full rule before the pop");
   tbr_model_free(m);
@@ -1205,6 +1228,16 @@ static void test_events(void)
   tbr_model_apb_write(m, TBR_CNT_BLOCK, 0, 0xF);
   tbr_model_clock(m);
   check(counter(m, TBR_CNT_BLOCK) == 0, "a clear in a later cycle drops the count");
+  tbr_model_in_beat(m, stray, 1, 3);
+  tbr_model_clock(m);
+  tbr_model_in_beat(m, stray, 1, 3);
+  tbr_model_apb_write(m, TBR_CNT_BLOCK, 0, 0x2);
+  tbr_model_clock(m);
+  check(counter(m, TBR_CNT_BLOCK) == 1, "a partial clear in an event cycle keeps the event only");
+  tbr_model_in_beat(m, stray, 1, 3);
+  tbr_model_apb_write(m, TBR_CNT_BLOCK, 0, 0);
+  tbr_model_clock(m);
+  check(counter(m, TBR_CNT_BLOCK) == 2, "a write with no strobe clears nothing");
 
   /* header with TLAST: job popped, closed with num_re erased REs */
   write_reg(m, TBR_CNT_FRAMING(0), 0);

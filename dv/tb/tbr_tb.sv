@@ -218,7 +218,7 @@ module tbr_tb;
   bit apb_last_slverr;
   longint apb_done_count = 0;
   int reset_request = 8;
-  bit apb_no_wait = 1'b0;  // only a PUSH write may hold PREADY low
+  bit apb_no_wait = 1'b0;  // only a PUSH write with a strobe may hold PREADY low
 
   // Source
   int src_rate = 100;  // percent of cycles a ready beat is offered
@@ -237,6 +237,7 @@ module tbr_tb;
   bit src_measure = 1'b0;
   int hdr_seen[CARRIERS];
   longint src_popped = 0;  // beats taken from the stimulus queue
+  longint s_accepted = 0;  // input beats accepted since power-up
 
   // Close-out stalls. While closeout_watch is set, send marks the last beat
   // of every truncated packet, and the monitor times the TREADY-low stretch
@@ -564,7 +565,7 @@ module tbr_tb;
       if (psel && penable && !pready) begin
         apb_wait++;
         if (apb_wait > PREADY_WAIT_MAX) error($sformatf("PREADY low for %0d cycles", apb_wait));
-        if (apb_no_wait && !(pwrite && is_push_addr(int'(paddr))))
+        if (apb_no_wait && !(pwrite && pstrb != 0 && is_push_addr(int'(paddr))))
           error($sformatf("%s %03x held PREADY low", pwrite ? "write" : "read", paddr));
       end else apb_wait = 0;
 
@@ -619,7 +620,18 @@ module tbr_tb;
         end
       end
 
+      // A read returns the registers as they were before the beats and
+      // writes of its own cycle
+      if (apb_done && !pwrite) begin
+        slverr = tbr_dpi_model_apb_read(model, int'(paddr), rdata);
+        if (slverr != int'(pslverr))
+          error($sformatf("read %03x PSLVERR %0d, model %0d", paddr, pslverr, slverr));
+        if ((int'(prdata) & apb_mask) != (rdata & apb_mask))
+          error($sformatf("read %03x: %08x, model %08x (mask %08x)", paddr, prdata, rdata, apb_mask));
+      end
+
       if (s_accept) begin
+        s_accepted++;
         if (trace)
           $display(
               "%0d in  kind %0d last %0d word0 %08x", cycle, s_tuser[1:0], s_tlast, s_tdata[31:0]
@@ -648,13 +660,6 @@ module tbr_tb;
           slverr = tbr_dpi_model_apb_write(model, int'(paddr), int'(pwdata), int'(pstrb));
           if (slverr != int'(pslverr))
             error($sformatf("write %03x PSLVERR %0d, model %0d", paddr, pslverr, slverr));
-        end else begin
-          slverr = tbr_dpi_model_apb_read(model, int'(paddr), rdata);
-          if (slverr != int'(pslverr))
-            error($sformatf("read %03x PSLVERR %0d, model %0d", paddr, pslverr, slverr));
-          if ((int'(prdata) & apb_mask) != (rdata & apb_mask))
-            error($sformatf(
-                  "read %03x: %08x, model %08x (mask %08x)", paddr, prdata, rdata, apb_mask));
         end
         apb_last_rdata  = int'(prdata);
         apb_last_slverr = pslverr;

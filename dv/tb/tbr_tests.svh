@@ -188,6 +188,32 @@ task automatic test_drop_states();
   end
 endtask
 
+// FIRST CYCLE AFTER RESET
+// Called in that cycle. TREADY must be high, so a beat presented then is
+// accepted at its end.
+task automatic first_cycle_check(input string what);
+  longint accepted = s_accepted;
+  bit offered = s_tvalid;
+  if (!s_tready) error($sformatf("%s: o_s_tready low in the first cycle after reset", what));
+  fork
+    begin
+      tick();
+      if (offered && s_accepted != accepted + 1)
+        error($sformatf("%s: beat presented in the first cycle after reset not accepted", what));
+    end
+  join_none
+endtask
+
+// A read started in the first cycle after reset must complete in the next
+// cycle, its first access-phase cycle
+task automatic first_access_check(input string what, input int addr, output int value);
+  longint start = cycle;
+  apb_read_mask(addr, -1, value);
+  if (cycle != start + 2)
+    error($sformatf("%s: read started in the first cycle after reset completed %0d cycles later",
+                    what, cycle - start));
+endtask
+
 // R8: RESET IN MID-TRAFFIC
 task automatic test_reset_mid();
   int value;
@@ -208,7 +234,9 @@ task automatic test_reset_mid();
   reset_dut(3);
 
   // First cycle after reset: an APB access, and the cut packet's tail
-  apb_read_mask(tb_reg_addr("ID", 0), -1, value);
+  if (!s_tvalid) error("no beat of the cut packet presented in the first cycle after reset");
+  first_cycle_check("reset in mid-packet");
+  first_access_check("reset in mid-packet", tb_reg_addr("ID", 0), value);
   if (value != tb_reg_id_value()) error($sformatf("ID after reset %08x", value));
   wait_source_empty();
   wait_cycles(20);
@@ -221,8 +249,21 @@ task automatic test_reset_mid();
   send(0, d);
   drain();
 
-  // Reset again with the block idle
-  reset_dut(2);
+  // Reset again with the block idle, then a header in its first cycle
+  d.symbol = 7;
+  send(0, d);
+  src_enable = 1'b0;
+  reset_request = 2;
+  tick();
+  src_enable = 1'b1;
+  while (!rst_n || reset_request > 0) tick();
+  if (!s_tvalid) error("no header presented in the first cycle after the idle reset");
+  first_cycle_check("idle reset");
+  first_access_check("idle reset", tb_reg_addr("QUEUE", 0), value);
+  wait_source_empty();
+  wait_cycles(20);
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", 0), -1, value);
+  if (value != 1) error($sformatf("CNT_FRAMING %0d after a header with no descriptor", value));
   push_ok(0, d);
   send(0, d);
   drain();
@@ -363,7 +404,7 @@ endtask
 // the block counts it from o_irq, which follows the status by one cycle. Later
 // runs, from reset with the same timing, clear in that cycle and around it.
 task automatic stray_beat_run(input int clear_offset, input bit clear_irq, output longint irq_cycle,
-                              output int count, output int status);
+                              output int count, output int status, input bit [3:0] strb = 4'hF);
   longint start;
   reset_dut(4);
   apb_write(tb_reg_addr("IRQ_ENABLE", 0), 32'h1_0000);
@@ -375,7 +416,7 @@ task automatic stray_beat_run(input int clear_offset, input bit clear_irq, outpu
       // The access completes two cycles after it starts
       fork
         if (clear_irq) apb_write(tb_reg_addr("IRQ_STATUS", 0), 32'h1_0000);
-        else apb_write(tb_reg_addr("CNT_BLOCK", 0), 0);
+        else apb_write(tb_reg_addr("CNT_BLOCK", 0), 0, strb);
       join_none
     end
     tick();
@@ -1673,7 +1714,7 @@ task automatic test_push_header();
     span = 62 - delta;
     $display("carrier %0d PUSH completes %0d cycles after the run's base", c, span);
     wants = '{longint'(COLLIDE_START) - span, longint'(COLLIDE_START) + 1 - span, -1, 0, 1, 2};
-    if (span > COLLIDE_START + 4) wants.push_back((longint'(COLLIDE_START) + 1 - span) / 2);
+    if (span > longint'(COLLIDE_START) + 4) wants.push_back((longint'(COLLIDE_START) + 1 - span) / 2);
 
     // The cycle before the access starts, its setup cycle, a wait state and
     // the cycles around its completion
@@ -1861,6 +1902,7 @@ task automatic test_reset_state();
   // First cycle after reset
   apb_no_wait = 1'b1;
   if (!s_tvalid) error("no header presented in the first cycle after reset");
+  if (!s_tready) error("o_s_tready low in the first cycle after reset");
   fork
     begin
       tick();
@@ -2338,6 +2380,7 @@ task automatic test_abort_strobe();
   strobe_abort_round(0, 4'hF, 0, symbol);
   strobe_abort_round(-1, 4'h0, 0, symbol);
   strobe_abort_round(-1, 4'hE, 0, symbol);
+  strobe_abort_round(SMALL ? 32'hFFFF_FFFE : 32'hFFFF_FFFC, 4'hF, 0, symbol);
   strobe_abort_round(32'hFFFF_FF01, 4'h1, 1, symbol);
   if (CARRIERS > 1) strobe_abort_round(32'hFFFF_FF02, 4'h1, 2, symbol);
 endtask
@@ -2347,7 +2390,8 @@ endtask
 // clear carry values that the checks would reject, so a byte written against
 // its strobe shows up as a reject code. The testbench merges the bytes itself,
 // reads each staging register back against that merge and sends packets for
-// the merged descriptors. PUSH takes partial strobes, and any write pushes.
+// the merged descriptors. A PUSH write with any strobe set pushes, and one
+// with none must neither push nor count a reject nor hold PREADY low.
 localparam int DESC0_FIELDS = 32'h0FFF_FFFF;
 localparam int DESC1_FIELDS = 32'hF1F1_FF77;
 localparam int DESC2_FIELDS = 32'h0000_007F;
@@ -2374,17 +2418,20 @@ task automatic staging_partial(input int c, input int index, input int data, inp
 endtask
 
 task automatic push_partial(input int c, input bit [3:0] strb, input int want_code,
-                            input int want_queued);
-  int status, queued;
-  apb_write(tb_reg_addr("PUSH", c), 0, strb);
+                            input int want_queued, input int want_rejects);
+  int status, queued, rejects;
+  apb_write(tb_reg_addr("PUSH", c), strb == 0 ? -1 : 0, strb);
   apb_read_mask(tb_reg_addr("PUSH_STATUS", c), -1, status);
   apb_read_mask(tb_reg_addr("QUEUE", c), -1, queued);
-  if (status != want_code || queued != want_queued)
-    error($sformatf("carrier %0d PUSH with PSTRB %04b: code %0d and QUEUE %0d, expected %0d and %0d",
-                    c, strb, status, queued, want_code, want_queued));
+  apb_read_mask(tb_reg_addr("CNT_REJECT", c), -1, rejects);
+  if (status != want_code || queued != want_queued || rejects != want_rejects)
+    error($sformatf(
+          "carrier %0d PUSH with PSTRB %04b: code %0d, QUEUE %0d and CNT_REJECT %0d, expected %0d, %0d and %0d",
+          c, strb, status, queued, rejects, want_code, want_queued, want_rejects));
 endtask
 
 task automatic test_push_strobe();
+  apb_no_wait = 1'b1;
   for (int c = 0; c < CARRIERS; c++) begin
     desc_s d = make_desc(2, 24, 1, 2, 4, 4);
     desc_s first, second;
@@ -2400,7 +2447,8 @@ task automatic test_push_strobe();
     staging_partial(c, 1, tb_reg_desc1(7, 7, 6, 4, 31, 7, 1), 4'b0010, staging);
     // cap 3, other bytes all ones
     staging_partial(c, 2, 32'hFFFF_FF03, 4'b0001, staging);
-    push_partial(c, 4'b1000, 0, 1);
+    push_partial(c, 4'b1000, 0, 1, 0);
+    push_partial(c, 4'b0000, 0, 1, 0);
     first = d;
     first.num_re = 48;
     first.qam = 6;
@@ -2408,9 +2456,13 @@ task automatic test_push_strobe();
 
     // num_re 50 breaks the group rule, then 52 and symbol 3 in two bytes
     staging_partial(c, 0, tb_reg_desc0(0, 0, 'hF32), 4'b0100, staging);
-    push_partial(c, 4'b0001, 10, 1);
+    push_partial(c, 4'b0001, 10, 1, 1);
     staging_partial(c, 0, tb_reg_desc0(3, 0, 'hF34), 4'b0101, staging);
-    push_partial(c, 4'b0110, 0, 2);
+    push_partial(c, 4'b0000, 10, 1, 1);
+    push_partial(c, 4'b0110, 0, 2, 1);
+    staging_partial(c, 1, tb_reg_desc1(7, 7, 6, 4, 31, 7, 1), 4'b0001, staging);
+    push_partial(c, 4'b0000, 0, 2, 1);
+    staging_partial(c, 1, tb_reg_desc1(1, 2, 6, 4, 31, 7, 1), 4'b0001, staging);
     second = first;
     second.symbol = 3;
     second.num_re = 52;
@@ -2420,6 +2472,7 @@ task automatic test_push_strobe();
     drain();
     check_last_sizes(c, '{packet_bytes_of(first), packet_bytes_of(second)});
   end
+  apb_no_wait = 1'b0;
 endtask
 
 // CNT_RANK CLEARED IN THE CYCLE OF ITS EVENT
@@ -2492,8 +2545,9 @@ task automatic test_cnt_clear_reject();
                       count, status != 0, lag));
       continue;
     end
-    if (lag != 2 && lag != 3)
-      error($sformatf("carrier %0d o_irq rose %0d cycles after the rejected PUSH completed", c, lag));
+    if (lag != 2)
+      error($sformatf("carrier %0d o_irq rose %0d cycles after the rejected PUSH completed, expected 2",
+                      c, lag));
 
     for (int clear = REJECT_CLEAR_COUNTER; clear <= REJECT_CLEAR_CAUSE; clear++)
       for (int gap = -1; gap <= 2; gap++) begin
@@ -2565,9 +2619,9 @@ task automatic irq_enable_lag(input int c);
   end
   $display("carrier %0d: o_irq rose %0d and fell %0d cycles after the IRQ_ENABLE write", c, rise,
            fall);
-  if (rise < 0 || fall < 0)
-    error($sformatf("carrier %0d o_irq did not follow IRQ_ENABLE within 4 cycles (%0d, %0d)", c,
-                    rise, fall));
+  if (rise != 2 || fall != 2)
+    error($sformatf("carrier %0d o_irq rose %0d and fell %0d cycles after an IRQ_ENABLE write, expected 2",
+                    c, rise, fall));
 endtask
 
 task automatic test_irq_lag();
@@ -2579,6 +2633,270 @@ task automatic test_irq_lag();
     event_clear_check(c, EVENT_PIVOT);
     event_clear_check(c, EVENT_ABORT);
   end
+endtask
+
+// COUNTER WRITES WITH PARTIAL STROBES AND WITH NONE
+// Each counter is run past one byte, then written with some strobes set,
+// which must clear all of it whatever the data, or with none, which must
+// leave it alone. Every read is compared with the model as well. A clear of
+// CNT_BLOCK with partial strobes then meets a stray beat, as in cnt_clear.
+task automatic counter_events(input string name, input int c, input int count);
+  desc_s d;
+  tb_stim_seed(53);
+  phase = $sformatf("%0d events for %s of carrier %0d", count, name, c);
+  case (name)
+    "CNT_REJECT": begin
+      staging_write(c, make_desc(14, 16, 1, 2, 4, 4));
+      repeat (count) apb_write(tb_reg_addr("PUSH", c), 1);
+    end
+    "CNT_FRAMING": repeat (count) void'(tb_stim_header(c, 13, 1));
+    "CNT_BLOCK": repeat (count) void'(tb_stim_junk(0, 1, 1));
+    "CNT_SAT": begin
+      d = make_desc(6, count, 1, 2, 2, 2);
+      d.list = 1;
+      d.cap = 4;
+      tb_stim_option("sat_frac", 1.0);
+    end
+    "CNT_CAP": begin
+      d = make_desc(7, count, MAX_LAYERS, 4, 4, 2);
+      d.cap = 1;
+      tb_stim_option("noise_only", 1.0);
+    end
+    default: begin  // one rank-flagged group per RE
+      d = make_desc(8, count, MAX_LAYERS, 4, 4, 1);
+      tb_stim_option("low_rank", 1.0);
+    end
+  endcase
+  if (name == "CNT_SAT" || name == "CNT_CAP" || name == "CNT_RANK") begin
+    push_ok(c, d);
+    send(c, d);
+  end
+  drain();
+endtask
+
+task automatic strobe_clear_round(input string name, input int c, input int count,
+                                  input bit [3:0] strobes[$]);
+  int addr = tb_reg_addr(name, c);
+  int value, held, want;
+  counter_events(name, c, count);
+  apb_read_mask(addr, -1, held);
+  if (count > 256 && held <= 255)
+    error($sformatf("carrier %0d %s reached only %0d, the round needs more than 255", c, name,
+                    held));
+  foreach (strobes[k]) begin
+    int data = k % 2 == 0 ? -1 : 0;
+    apb_write(addr, data, strobes[k]);
+    apb_read_mask(addr, -1, value);
+    want = strobes[k] == 0 ? held : 0;
+    $display("carrier %0d %s %0d, written %08x with PSTRB %04b, reads %0d", c, name, held, data,
+             strobes[k], value);
+    if (value != want)
+      error($sformatf("carrier %0d %s %0d, written %08x with PSTRB %04b, reads %0d, expected %0d",
+                      c, name, held, data, strobes[k], value, want));
+    held = value;
+  end
+endtask
+
+task automatic test_cnt_strobe();
+  string cheap[3] = '{"CNT_REJECT", "CNT_FRAMING", "CNT_BLOCK"};
+  string per_re[3] = '{"CNT_SAT", "CNT_CAP", "CNT_RANK"};
+  longint irq_cycle, probe;
+  int count, status, event_offset;
+  re_count_check = 1'b0;
+  apb_no_wait = 1'b1;
+
+  // A partial clear and one with no strobe around a stray beat
+  stray_beat_run(-1, 1'b0, irq_cycle, count, status);
+  if (irq_cycle < 0 || count != 1) begin
+    error($sformatf("stray beat not counted (CNT_BLOCK %0d, o_irq cycle %0d)", count, irq_cycle));
+  end else begin
+    event_offset = int'(irq_cycle) - 1;
+    stray_beat_run(event_offset - 2, 1'b0, probe, count, status, 4'b0010);
+    if (count != 1)
+      error($sformatf("CNT_BLOCK %0d after a PSTRB 0010 clear in the event cycle, expected 1",
+                      count));
+    stray_beat_run(event_offset - 1, 1'b0, probe, count, status, 4'b0100);
+    if (count != 0)
+      error($sformatf("CNT_BLOCK %0d after a PSTRB 0100 clear one cycle after the event", count));
+    stray_beat_run(event_offset - 1, 1'b0, probe, count, status, 4'b0000);
+    if (count != 1)
+      error($sformatf("CNT_BLOCK %0d after a write with no strobe one cycle after the event",
+                      count));
+  end
+  reset_dut(4);
+
+  // Counters past one byte, cleared by a strobe on a zero byte
+  for (int c = 0; c < CARRIERS; c++) begin
+    foreach (cheap[k]) begin
+      if (cheap[k] == "CNT_BLOCK" && c > 0) continue;
+      strobe_clear_round(cheap[k], c, 300, '{4'b0000, 4'b1000});
+      strobe_clear_round(cheap[k], c, 270, '{4'b0001});
+      strobe_clear_round(cheap[k], c, 290, '{4'b0010});
+      strobe_clear_round(cheap[k], c, 20, '{4'b0000, 4'b0110});
+    end
+    foreach (per_re[k]) begin
+      strobe_clear_round(per_re[k], c, 300, '{4'b0000, 4'b1000});
+      strobe_clear_round(per_re[k], c, 20, '{4'b0000, 4'b0110});
+    end
+  end
+  apb_no_wait = 1'b0;
+endtask
+
+// PUSH TO A FULL QUEUE IN THE CYCLE A HEADER TAKES ITS OLDEST ENTRY
+// Eight descriptors fill carrier c's queue, and a ninth is pushed while the
+// header of the oldest is released at a set distance from the cycle in which
+// the PUSH completes, as in push_header. The header claims its entry in the
+// cycle it is accepted, and the full rule counts an entry claimed in the
+// completion cycle itself. A header accepted before that cycle lets the push
+// in, and one accepted in it or later leaves the push rejected with code 1.
+task automatic full_pop_run(input int c, input int release_at, output longint delta);
+  longint base, done_at, header_at;
+  int status, queued, sent;
+  bit taken;
+  reset_dut(4);
+  for (int s = 0; s < DESC_DEPTH; s++) push_ok(c, make_desc(s, 8, 1, 2, 2, 4));
+  staging_write(c, make_desc(DESC_DEPTH, 8, 1, 2, 2, 4));
+  src_enable = 1'b0;
+  send(c, make_desc(0, 8, 1, 2, 2, 4));
+  base = cycle;
+  fork
+    release_header(c, base, release_at, header_at);
+    begin
+      wait_cycles(COLLIDE_START);
+      apb_write(tb_reg_addr("PUSH", c), 1);
+      done_at = cycle;
+    end
+  join
+  delta = header_at < 0 ? longint'(COLLIDE_LIMIT) : header_at - done_at;
+  if (header_at < 0) error($sformatf("carrier %0d header never accepted", c));
+  taken = delta < 0;
+  apb_read_mask(tb_reg_addr("PUSH_STATUS", c), -1, status);
+  apb_read_mask(tb_reg_addr("QUEUE", c), -1, queued);
+  $display("carrier %0d header %0d cycles after the PUSH to a full queue completed: code %0d, QUEUE %0d",
+           c, delta, status, queued);
+  if (status != (taken ? 0 : 1) || queued != DESC_DEPTH - 1 + int'(taken))
+    error($sformatf(
+          "carrier %0d header %0d cycles after the PUSH to a full queue completed: code %0d and QUEUE %0d, expected %0d and %0d",
+          c, delta, status, queued, taken ? 0 : 1, DESC_DEPTH - 1 + int'(taken)));
+
+  // Every entry left gives its packet
+  sent = taken ? DESC_DEPTH : DESC_DEPTH - 1;
+  for (int s = 1; s <= sent; s++) send(c, make_desc(s, 8, 1, 2, 2, 4));
+  drain();
+  if (packet_sizes[c].size() != sent + 1)
+    error($sformatf("carrier %0d: %0d packets, expected %0d", c, packet_sizes[c].size(), sent + 1));
+endtask
+
+task automatic test_queue_full_pop();
+  apb_no_wait = 1'b1;
+  for (int c = 0; c < CARRIERS; c++) begin
+    longint span, delta;
+    bit seen_before = 1'b0, seen_same = 1'b0, seen_after = 1'b0;
+    full_pop_run(c, 60, delta);
+    span = 62 - delta;
+    $display("carrier %0d PUSH to a full queue completes %0d cycles after the run's base", c, span);
+    for (longint want = -2; want <= 2; want++) begin
+      full_pop_run(c, int'(span + want - 2), delta);
+      if (delta == -1) seen_before = 1'b1;
+      if (delta == 0) seen_same = 1'b1;
+      if (delta == 1) seen_after = 1'b1;
+    end
+    if (!(seen_before && seen_same && seen_after))
+      error($sformatf(
+            "carrier %0d headers never met the PUSH to a full queue one cycle before, in and after its completion cycle (%0d%0d%0d)",
+            c, seen_before, seen_same, seen_after));
+  end
+  apb_no_wait = 1'b0;
+endtask
+
+// ABORT AND A FRAMING ERROR OF ITS CARRIER IN ONE CYCLE
+// A header is accepted at a set distance from the cycle in which an ABORT
+// write of the victim completes, as in abort_header. In the first case the
+// header belongs to the victim and matches no descriptor. In the second the
+// victim's packet is open, four REs short, and a header of either carrier
+// with its descriptor queued closes it. The victim counts no framing error
+// for a beat accepted in the abort's cycle. One accepted before counts as
+// usual, and one accepted after finds the packet dropped by the abort and the
+// queue empty. A header of the other carrier always gives its packet.
+localparam int ABORT_NO_MATCH = 0;
+localparam int ABORT_OPEN = 1;
+
+task automatic abort_framing_run(input int how, input int victim, input int c, input int release_at,
+                                 output longint delta);
+  desc_s truncated = make_desc(4, 8, 1, 2, 4, 2);
+  desc_s other = make_desc(5, 8, 1, 2, 4, 4);
+  desc_s next = make_desc(6, 8, 1, 2, 4, 4);
+  string what = $sformatf("%s: abort of carrier %0d, header of carrier %0d",
+                          how == ABORT_OPEN ? "open packet" : "no descriptor", victim, c);
+  longint base, done_at, header_at;
+  int framing, want, value;
+  reset_dut(4);
+  if (how == ABORT_OPEN) begin
+    push_ok(victim, truncated);
+    send(victim, truncated, ERR_TRUNCATE, 2, 1);
+    wait_source_empty();
+    wait_cycles(8);
+    push_ok(c, other);
+  end
+  src_enable = 1'b0;
+  if (how == ABORT_OPEN) send(c, other);
+  else void'(tb_stim_header(c, other.symbol, 1));
+  base = cycle;
+  fork
+    release_header(c, base, release_at, header_at);
+    begin
+      wait_cycles(COLLIDE_START);
+      apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
+      done_at = cycle;
+    end
+  join
+  delta = header_at < 0 ? longint'(COLLIDE_LIMIT) : header_at - done_at;
+  if (header_at < 0) error($sformatf("carrier %0d header never accepted", c));
+  value = 1 << victim;
+  abort_wait(value, "", value);
+
+  // The victim takes a new job, which also ends its expected output
+  push_ok(victim, next);
+  send(victim, next);
+  drain();
+  check_last_sizes(victim, '{packet_bytes_of(next)});
+  if (c != victim) check_all_sizes(c, '{packet_bytes_of(other)});
+
+  // Framing errors
+  want = delta != 0 && (how == ABORT_NO_MATCH || c == victim || delta < 0) ? 1 : 0;
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", victim), -1, framing);
+  $display("%s %0d cycles after it: CNT_FRAMING %0d", what, delta, framing);
+  if (framing != want)
+    error($sformatf("%s %0d cycles after it: CNT_FRAMING %0d, expected %0d", what, delta, framing,
+                    want));
+  if (c != victim) begin
+    apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, framing);
+    if (framing != 0) error($sformatf("%s: carrier %0d CNT_FRAMING %0d", what, c, framing));
+  end
+endtask
+
+task automatic test_abort_framing();
+  apb_no_wait = 1'b1;
+  for (int how = ABORT_NO_MATCH; how <= ABORT_OPEN; how++)
+    for (int victim = 0; victim < CARRIERS; victim++)
+      for (int c = 0; c < CARRIERS; c++) begin
+        longint span, delta;
+        bit seen_before = 1'b0, seen_same = 1'b0, seen_after = 1'b0;
+        if (how == ABORT_NO_MATCH && c != victim) continue;
+        abort_framing_run(how, victim, c, 60, delta);
+        span = 62 - delta;
+        for (longint want = -2; want <= 2; want++) begin
+          abort_framing_run(how, victim, c, int'(span + want - 2), delta);
+          if (delta == -1) seen_before = 1'b1;
+          if (delta == 0) seen_same = 1'b1;
+          if (delta == 1) seen_after = 1'b1;
+        end
+        if (!(seen_before && seen_same && seen_after))
+          error($sformatf(
+                "headers of carrier %0d never met the abort of carrier %0d one cycle before, in and after its cycle (%0d%0d%0d)",
+                c, victim, seen_before, seen_same, seen_after));
+      end
+  apb_no_wait = 1'b0;
 endtask
 
 function automatic int plusarg_int(string name, int fallback);
@@ -2646,6 +2964,9 @@ task automatic run_test(input string name);
     "cnt_clear_rank": test_cnt_clear_rank();
     "cnt_clear_reject": test_cnt_clear_reject();
     "irq_lag": test_irq_lag();
+    "cnt_strobe": test_cnt_strobe();
+    "queue_full_pop": test_queue_full_pop();
+    "abort_framing": test_abort_framing();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

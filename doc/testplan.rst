@@ -111,9 +111,13 @@ logs, for example ``abort.large``.
        packet, beats after reset) ended by a header of the other carrier
    * - ``reset_mid``
      - both
-     - Reset with an APB push and a packet in flight, an APB access and the
-       cut packet's tail in the first cycle after reset, then normal traffic
-       and an idle reset
+     - Reset with an APB push and a packet in flight, then an idle reset
+       with a header waiting. In the first cycle after each reset a read
+       starts and must complete in the next cycle, ``TREADY`` must be high,
+       and the beat presented (the cut packet's tail, or the header) must be
+       accepted. The tail counts once in ``CNT_BLOCK`` and the header, which
+       has no descriptor, once in ``CNT_FRAMING``. Normal traffic follows
+       each reset
    * - ``regs``
      - both
      - Reset values, every address read, unaligned addresses, random writes
@@ -245,8 +249,9 @@ logs, for example ``abort.large``.
      - Reset with every register away from its reset value, descriptors
        queued on both carriers, both output packets open, the sink held,
        carrier 0's abort waiting for its abort beat and a ``PUSH`` in
-       progress. In the first cycle after reset a header must be accepted and
-       a ``PUSH`` starts, which must be rejected with code 3 because the
+       progress. In the first cycle after reset ``TREADY`` must be high, a
+       header must be accepted and a ``PUSH`` starts, which must be rejected
+       with code 3 because the
        staging registers are cleared. ``ABORT`` must read 0 and ``o_irq`` be
        low. Every address is then read against the model with no access
        other than a ``PUSH`` holding ``PREADY`` low, no beat of a job from
@@ -297,9 +302,11 @@ logs, for example ``abort.large``.
        every ``PSTRB`` bit clear, and ``PSTRB[0]`` alone clear with all data
        bits set. Because a byte whose strobe is clear is not written
        (interface note, Register map), none may abort anything: ``ABORT``
-       reads 0, no cause 6 sets and every expected beat leaves. Writes with
-       ``PSTRB`` 0001 and the other bytes all ones then abort carrier 0, and
-       in the large build carrier 1 alone
+       reads 0, no cause 6 sets and every expected beat leaves. A write with
+       every strobe set and only the bits of carriers not built and above them
+       set must abort nothing either. Writes with ``PSTRB`` 0001 and the other
+       bytes all ones then abort carrier 0, and in the large build carrier 1
+       alone
    * - ``push_strobe``
      - both
      - ``DESC0`` to ``DESC2`` rewritten one or two bytes at a time, the bytes
@@ -307,7 +314,10 @@ logs, for example ``abort.large``.
        The test merges the bytes itself and reads every staging register back
        against that merge (interface note, Register map and Descriptors).
        ``PUSH`` is written with ``PSTRB`` 1000, 0001 and 0110 and must push
-       each time, once with reject code 10 for num_re 50 at group 4. The two
+       each time, once with reject code 10 for num_re 50 at group 4. Three
+       ``PUSH`` writes with every strobe clear, one of them with invalid
+       staging registers, must leave ``PUSH_STATUS``, ``QUEUE`` and
+       ``CNT_REJECT`` alone and complete without a wait state. The two
        accepted descriptors then carry packets of their merged sizes
    * - ``cnt_clear_rank``
      - both
@@ -321,8 +331,9 @@ logs, for example ``abort.large``.
        from reset. The event cycle is taken as two cycles before ``o_irq``
        rises, and a clear must keep the count or cause when it completes up
        to that cycle and remove it after (interface note, Ordering and
-       collisions). ``o_irq`` must rise 2 or 3 cycles after the ``PUSH``
-       completes, see the open points below
+       collisions). ``o_irq`` must rise exactly two cycles after the
+       ``PUSH`` completes, because the reject is counted in the completion
+       cycle (interface note, Descriptors)
    * - ``irq_lag``
      - both
      - ``o_irq`` against a W1C of a set and enabled cause: high in the
@@ -330,8 +341,38 @@ logs, for example ``abort.large``.
        Global registers). The pivot cause (an all-zero covariance at irc=1)
        and the abort cause (an abort held by an open packet until the sink
        returns) get the W1C runs of ``cnt_clear_carrier`` around the event
-       cycle taken from ``o_irq``. The lag after an ``IRQ_ENABLE`` write is
-       printed and must be at most four cycles
+       cycle taken from ``o_irq``. After an ``IRQ_ENABLE`` write ``o_irq``
+       must rise, and after a second one fall, exactly two cycles after the
+       write completes
+   * - ``cnt_strobe``
+     - both
+     - Each counter of each carrier is run past 255 events in rounds and
+       written with ``PSTRB`` 0000, which must leave it, or with 1000, 0001
+       or 0010, which must clear all of it whatever the data (interface
+       note, Register map). A last round of 20 events takes 0000 and 0110.
+       The RE counters take the 1000 round and the last one only. Every
+       read is also compared with the model. A ``CNT_BLOCK`` clear with
+       ``PSTRB`` 0010 in the cycle of a stray beat must keep the event, one
+       with 0100 a cycle later must remove it, and one with 0000 must not
+   * - ``queue_full_pop``
+     - both
+     - Eight descriptors queued on a carrier, and a ninth pushed while the
+       header of the oldest is accepted from two cycles before to two cycles
+       after the ``PUSH`` completes. A header accepted before the completion
+       cycle lets the push in, and one accepted in it or later leaves it
+       rejected with code 1 (interface note, Descriptors). ``QUEUE``, the
+       packets and the model must agree. Fails unless headers met the
+       completion cycle and the cycles just before and after it
+   * - ``abort_framing``
+     - both
+     - As ``abort_header`` for beats that count a framing error on the
+       aborted carrier: a header of that carrier with no descriptor, and a
+       header of either carrier closing its open packet four REs short. A
+       beat accepted in the abort's completion cycle must count no framing
+       error, one accepted before counts as usual, and one accepted after
+       finds the packet dropped and the queue empty (interface note,
+       Ordering and collisions). The other carrier's packet must come out
+       whole, and the aborted carrier then takes a new job
 
 Features
 --------
@@ -358,17 +399,18 @@ labels in ``dv/coverage/tbr_cover.sv``.
        ``c_reject_qam``, ``c_reject_group``, ``c_reject_group_div``,
        ``c_reject_list``, ``c_reject_cap``
    * - Eight-entry queue per carrier, full queue
-     - ``queue_full``
+     - ``queue_full``, ``queue_full_pop``
      - ``c_reject_queue_full``, ``c_queue_full``
    * - Abort of one carrier without touching the other
      - ``abort``, ``abort_in_flight``, ``abort_overlap``, ``drop_states``,
-       ``abort_header``, ``abort_both``, ``abort_closeout``, ``abort_strobe``
+       ``abort_header``, ``abort_both``, ``abort_closeout``, ``abort_strobe``,
+       ``abort_framing``
      - ``c_abort``, ``c_abort_active``, ``c_abort_drop``,
        ``c_abort_both_in_flight``, ``c_abort_beat``, ``c_flush``,
        ``c_push_during_abort``, ``c_abort_again``
    * - Sticky counters and interrupt
      - ``regs``, ``cnt_clear``, ``cnt_clear_carrier``, ``cnt_clear_rank``,
-       ``cnt_clear_reject``, ``irq_lag``, ``robust``, ``abort``
+       ``cnt_clear_reject``, ``cnt_strobe``, ``irq_lag``, ``robust``, ``abort``
      - ``c_irq``, ``c_framing``, ``c_block_framing``
    * - Input parsing of channel, covariance and RE beats
      - ``smoke``, ``random``, ``robust``, ``ignored_fields``
@@ -509,10 +551,22 @@ Corner cases
    * - An abort in the middle of a close-out
      - ``abort_closeout``
      - none, the test finds the stall at the ports
-   * - Writes with some ``PSTRB`` bits clear to ``ABORT``, the staging
-       registers and ``PUSH``
-     - ``abort_strobe``, ``push_strobe``, ``regs`` (other registers)
+   * - Writes with some or all ``PSTRB`` bits clear to ``ABORT``, the
+       staging registers, ``PUSH`` and the counters
+     - ``abort_strobe``, ``push_strobe``, ``cnt_strobe``, ``regs`` (other
+       registers)
      - none
+   * - ``ABORT`` bits of carriers that are not built, and bits above them
+     - ``abort_strobe``
+     - none
+   * - A push to a full queue in the cycle a header takes its oldest entry
+     - ``queue_full_pop``
+     - none, the test finds the cycle at the ports and fails if it was not
+       reached
+   * - An abort and a beat that counts a framing error on the aborted carrier
+       in the same cycle
+     - ``abort_framing``
+     - none, as ``queue_full_pop``
    * - Ignored input fields that are not zero
      - ``ignored_fields``
      - none
@@ -533,37 +587,9 @@ Some rules cannot be reached at the ports, and we test them elsewhere:
   saturating arm.
 - A clear of ``CNT_REJECT`` can never meet a reject in the same cycle. A
   reject comes only from a ``PUSH`` access, and APB4 completes the next
-  access two cycles after it at the earliest. ``o_irq`` rose two cycles
-  after the ``PUSH`` completed in ``cnt_clear_reject``, which puts the count
-  in the completion cycle itself. The test checks the clears on either side
-  of the event.
-
-Open points
------------
-
-The interface note is silent or ambiguous on the cases below. No test
-asserts an outcome for them until the note gives one.
-
-- A push to a full queue in the same cycle as a header pops it. The note
-  does not say whether the full rule sees the queue before or after that
-  pop. The model takes the queue before the pop.
-- A framing error and an abort of the same carrier in the same cycle as a
-  header. The note does not say whether the error is still counted.
-- ``TREADY`` in the first cycle after reset. The note says a beat in that
-  cycle is accepted if the block is ready, but not whether it is.
-- The cycle in which a rejected push is counted. The note places a push's
-  effect in the cycle after its ``PUSH`` write completes, and the interrupt
-  cause in the cycle of the count, so ``o_irq`` may rise two or three cycles
-  after the completion. ``cnt_clear_reject`` accepts either and prints the
-  lag, which was two in both builds.
-- The lag of ``o_irq`` after an ``IRQ_ENABLE`` write. The note gives one
-  cycle after a status change only. ``irq_lag`` prints it, and it was two
-  cycles from the write's completion both ways, as for a W1C.
-- A ``PUSH`` write with every ``PSTRB`` bit clear. Any write pushes, but no
-  byte of it is written. ``push_strobe`` uses partial strobes only.
-- A write to a counter with every ``PSTRB`` bit clear, for the same reason.
-- ``ABORT`` bits of carriers that are not built (bit 1 in the small build)
-  and bits above them. ``abort_strobe`` never sets them with ``PSTRB[0]``.
+  access two cycles after it at the earliest. The interface note counts the
+  reject in the completion cycle itself, so the test checks the clears on
+  either side of the event.
 
 Invariants
 ----------

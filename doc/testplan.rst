@@ -371,8 +371,12 @@ logs, for example ``abort.large``.
        beat accepted in the abort's completion cycle must count no framing
        error, one accepted before counts as usual, and one accepted after
        finds the packet dropped and the queue empty (interface note,
-       Ordering and collisions). The other carrier's packet must come out
-       whole, and the aborted carrier then takes a new job
+       Ordering and collisions). With the header far behind the abort,
+       ``o_irq`` with only the framing cause enabled must rise exactly three
+       cycles after the header is accepted, as the error is counted in the
+       cycle after it (interface note, Framing errors). The other carrier's
+       packet must come out whole, and the aborted carrier then takes a new
+       job
 
 Features
 --------

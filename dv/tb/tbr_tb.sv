@@ -620,8 +620,8 @@ module tbr_tb;
         end
       end
 
-      // A read returns the registers as they were before the beats and
-      // writes of its own cycle
+      // A read returns the registers as they were before the beat of its
+      // own cycle, so the model is read first
       if (apb_done && !pwrite) begin
         slverr = tbr_dpi_model_apb_read(model, int'(paddr), rdata);
         if (slverr != int'(pslverr))

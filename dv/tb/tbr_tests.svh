@@ -1714,7 +1714,8 @@ task automatic test_push_header();
     span = 62 - delta;
     $display("carrier %0d PUSH completes %0d cycles after the run's base", c, span);
     wants = '{longint'(COLLIDE_START) - span, longint'(COLLIDE_START) + 1 - span, -1, 0, 1, 2};
-    if (span > longint'(COLLIDE_START) + 4) wants.push_back((longint'(COLLIDE_START) + 1 - span) / 2);
+    if (span > longint'(COLLIDE_START) + 4)
+      wants.push_back((longint'(COLLIDE_START) + 1 - span) / 2);
 
     // The cycle before the access starts, its setup cycle, a wait state and
     // the cycles around its completion
@@ -2817,7 +2818,10 @@ endtask
 // with its descriptor queued closes it. The victim counts no framing error
 // for a beat accepted in the abort's cycle. One accepted before counts as
 // usual, and one accepted after finds the packet dropped by the abort and the
-// queue empty. A header of the other carrier always gives its packet.
+// queue empty. A header of the other carrier always gives its packet. With
+// the header far behind the abort, o_irq with the victim's framing cause
+// alone enabled must rise three cycles after the header is accepted, because
+// the error is counted in the cycle after it.
 localparam int ABORT_NO_MATCH = 0;
 localparam int ABORT_OPEN = 1;
 
@@ -2828,9 +2832,10 @@ task automatic abort_framing_run(input int how, input int victim, input int c, i
   desc_s next = make_desc(6, 8, 1, 2, 4, 4);
   string what = $sformatf("%s: abort of carrier %0d, header of carrier %0d",
                           how == ABORT_OPEN ? "open packet" : "no descriptor", victim, c);
-  longint base, done_at, header_at;
+  longint base, done_at, header_at, irq_rise = -1;
   int framing, want, value;
   reset_dut(4);
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), tb_reg_irq_bit(victim, 1));
   if (how == ABORT_OPEN) begin
     push_ok(victim, truncated);
     send(victim, truncated, ERR_TRUNCATE, 2, 1);
@@ -2849,9 +2854,17 @@ task automatic abort_framing_run(input int how, input int victim, input int c, i
       apb_write(tb_reg_addr("ABORT", 0), 1 << victim);
       done_at = cycle;
     end
+    for (int k = 0; k < release_at + 16 && irq_rise < 0; k++) begin
+      tick();
+      if (irq) irq_rise = cycle + 1;
+    end
   join
   delta = header_at < 0 ? longint'(COLLIDE_LIMIT) : header_at - done_at;
   if (header_at < 0) error($sformatf("carrier %0d header never accepted", c));
+  want = delta != 0 && (how == ABORT_NO_MATCH || c == victim || delta < 0) ? 1 : 0;
+  if (delta > 4 && irq_rise != (want > 0 ? header_at + 3 : -1))
+    error($sformatf("%s %0d cycles after it: o_irq rose %0d cycles after the header, expected %0d",
+                    what, delta, irq_rise - header_at, want > 0 ? 3 : -1));
   value = 1 << victim;
   abort_wait(value, "", value);
 
@@ -2863,7 +2876,6 @@ task automatic abort_framing_run(input int how, input int victim, input int c, i
   if (c != victim) check_all_sizes(c, '{packet_bytes_of(other)});
 
   // Framing errors
-  want = delta != 0 && (how == ABORT_NO_MATCH || c == victim || delta < 0) ? 1 : 0;
   apb_read_mask(tb_reg_addr("CNT_FRAMING", victim), -1, framing);
   $display("%s %0d cycles after it: CNT_FRAMING %0d", what, delta, framing);
   if (framing != want)

@@ -346,12 +346,12 @@ logs, for example ``abort.large``.
        write completes
    * - ``cnt_strobe``
      - both
-     - Each counter of each carrier is run past 255 events in rounds and
-       written with ``PSTRB`` 0000, which must leave it, or with 1000, 0001
-       or 0010, which must clear all of it whatever the data (interface
-       note, Register map). A last round of 20 events takes 0000 and 0110.
-       The RE counters take the 1000 round and the last one only. Every
-       read is also compared with the model. A ``CNT_BLOCK`` clear with
+     - Each counter of each carrier is run past 255 events and written
+       with ``PSTRB`` 0000, which must leave it, and then 0001, which must
+       clear all of it whatever the data (interface note, Register map).
+       Rounds of 20 events then take 1000, 0010, and 0000 followed by 0110,
+       where a clear of the strobed bytes alone would leave the count.
+       Every read is also compared with the model. A ``CNT_BLOCK`` clear with
        ``PSTRB`` 0010 in the cycle of a stray beat must keep the event, one
        with 0100 a cycle later must remove it, and one with 0000 must not
    * - ``queue_full_pop``

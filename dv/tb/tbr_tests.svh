@@ -2699,8 +2699,7 @@ task automatic strobe_clear_round(input string name, input int c, input int coun
 endtask
 
 task automatic test_cnt_strobe();
-  string cheap[3] = '{"CNT_REJECT", "CNT_FRAMING", "CNT_BLOCK"};
-  string per_re[3] = '{"CNT_SAT", "CNT_CAP", "CNT_RANK"};
+  string names[6] = '{"CNT_REJECT", "CNT_FRAMING", "CNT_BLOCK", "CNT_SAT", "CNT_CAP", "CNT_RANK"};
   longint irq_cycle, probe;
   int count, status, event_offset;
   re_count_check = 1'b0;
@@ -2726,20 +2725,16 @@ task automatic test_cnt_strobe();
   end
   reset_dut(4);
 
-  // Counters past one byte, cleared by a strobe on a zero byte
-  for (int c = 0; c < CARRIERS; c++) begin
-    foreach (cheap[k]) begin
-      if (cheap[k] == "CNT_BLOCK" && c > 0) continue;
-      strobe_clear_round(cheap[k], c, 300, '{4'b0000, 4'b1000});
-      strobe_clear_round(cheap[k], c, 270, '{4'b0001});
-      strobe_clear_round(cheap[k], c, 290, '{4'b0010});
-      strobe_clear_round(cheap[k], c, 20, '{4'b0000, 4'b0110});
+  // A count past one byte, then small counts with strobes off byte 0 only,
+  // so a clear of the strobed bytes alone would leave them
+  for (int c = 0; c < CARRIERS; c++)
+    foreach (names[k]) begin
+      if (names[k] == "CNT_BLOCK" && c > 0) continue;
+      strobe_clear_round(names[k], c, 300, '{4'b0000, 4'b0001});
+      strobe_clear_round(names[k], c, 20, '{4'b1000});
+      strobe_clear_round(names[k], c, 20, '{4'b0010});
+      strobe_clear_round(names[k], c, 20, '{4'b0000, 4'b0110});
     end
-    foreach (per_re[k]) begin
-      strobe_clear_round(per_re[k], c, 300, '{4'b0000, 4'b1000});
-      strobe_clear_round(per_re[k], c, 20, '{4'b0000, 4'b0110});
-    end
-  end
   apb_no_wait = 1'b0;
 endtask
 

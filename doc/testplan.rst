@@ -1037,3 +1037,56 @@ still passed on the small build, in 1 and 3 CPU seconds.
 The checks of ``cnt_clear_carrier`` now sit in a task that ``cnt_clear_rank``
 and ``irq_lag`` share. ``cnt_clear_carrier`` passed on both builds after
 that change, in 4 CPU seconds on the small build and 59 on the large one.
+
+The interface note now settles every collision that this plan listed as
+open, and the model and the tests follow it. A write with every strobe clear
+changes nothing in the model, and the testbench compares a register read
+with the model ahead of the input beat of its cycle, because a read returns
+the registers as they were before that cycle. The short list holds 86 runs.
+We ran it with ``dv/tb/run_tests.sh`` on the testbenches of ``make tb-small
+COVERAGE=0`` and ``make tb-large COVERAGE=0``, the 39 small-build runs one
+at a time in 6 minutes and the 47 large-build runs two at a time in 25
+minutes, and all 86 passed. The table gives the new tests from those runs.
+On the design as it stood before the note was settled, ``cnt_strobe`` and
+``push_strobe`` failed on the small build, because a write with no strobe
+cleared the counter and pushed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 14 12 12
+
+   * - Test
+     - Build
+     - Result
+     - Cycles
+     - CPU (s)
+   * - ``cnt_strobe``
+     - large
+     - pass
+     - 38,222
+     - 178
+   * - ``cnt_strobe``
+     - small
+     - pass
+     - 17,580
+     - 19
+   * - ``queue_full_pop``
+     - large
+     - pass
+     - 10,399
+     - 49
+   * - ``queue_full_pop``
+     - small
+     - pass
+     - 4,417
+     - 4
+   * - ``abort_framing``
+     - large
+     - pass
+     - 22,481
+     - 103
+   * - ``abort_framing``
+     - small
+     - pass
+     - 5,673
+     - 5

@@ -304,8 +304,10 @@ gate-check: gate-netlist
 GATE_TEST ?= smoke
 GATE_SMOKE_DIR = $(BUILD)/gate-smoke/$(patsubst gate-%,%,$(notdir $(GATE_DIR)))
 # The platform's flop models race in Verilator, so our own flop models stand
-# in for its sequential cells here (see syn/tbr_gate_flops.sv).
-GATE_SMOKE_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) syn/tbr_gate_flops.sv
+# in for its sequential cells here (see syn/tbr_gate_flops.sv). A netlist
+# with a sequential cell that has no model there stops before the build.
+GATE_SEQ_CELLS = $(filter %_SEQ_RVT_TT_220101.v,$(GATE_CELLS))
+GATE_SMOKE_CELLS = $(filter-out $(GATE_SEQ_CELLS),$(GATE_CELLS)) syn/tbr_gate_flops.sv
 GATE_DEFINE = TBR_GATE_$(shell echo $(UNIT) | tr a-z A-Z)
 GATE_SMOKE_FILES = $(if $(PART),$(if $(GATE_SHELL),$(GATE_DIR),$(GATE_SMOKE_DIR))/netlist.v \
   $(GATE_DIR)/unit_rtl.v,$(GATE_NETLIST))
@@ -320,6 +322,11 @@ ifneq ($(PART),$(GATE_SHELL))
 	  $(GATE_DIR)/netlist.v > $(GATE_SMOKE_DIR)/netlist.v
 endif
 	rm -f $(GATE_SMOKE_DIR)/Vtbr_tb
+	@test -n "$(GATE_SEQ_CELLS)" || { echo "no sequential cell models in $(FLOW_HOME)"; exit 1; }
+	@sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(GATE_SEQ_CELLS) | \
+	  grep -vxF -f <(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' syn/tbr_gate_flops.sv) > $(GATE_SMOKE_DIR)/unmodeled.txt; \
+	cells=$$(grep -ohwF -f $(GATE_SMOKE_DIR)/unmodeled.txt $(GATE_SMOKE_FILES) | sort -u | tr '\n' ' '); \
+	test -z "$$cells" || { echo "no model in syn/tbr_gate_flops.sv for sequential cells $$cells"; exit 1; }
 	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(GATE_SMOKE_DIR) --top-module tbr_tb \
 	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" -D$(GATE_DEFINE) \
 	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_SMOKE_FILES) syn/tbr_fakeregfile.v $(GATE_SMOKE_CELLS) \

@@ -598,9 +598,9 @@ point.
 ===========================  ==========  ==========  ==========
 Channel                      10 dB       20 dB       30 dB
 ===========================  ==========  ==========  ==========
-i.i.d. Rayleigh, 4 by 4      0.125%      0.013%      0
+i.i.d. Rayleigh, 4 by 4      0.050%      0.025%      0
 i.i.d. Rayleigh, 2 by 4      0           0           0
-Rank 2, 4 by 4               74.7%       90.5%       97.0%
+Rank 2, 4 by 4               75.7%       90.5%       96.9%
 ===========================  ==========  ==========  ==========
 
 The flag catches a rank-2 group when both spanned columns pass the loose
@@ -608,7 +608,7 @@ test, or one of them the strict test. It misses a group when one spanned
 column has combining weights beyond the loose test's reach, so that only one
 position passes. At 20 dB a column with four antennas' worth of energy is
 reached up to 1 + ||w||^2 of about 20, and the reach grows with the SNR,
-which is why the rate rises from 75% at 10 dB to 97% at 30 dB. A group with a
+which is why the rate rises from 76% at 10 dB to 97% at 30 dB. A group with a
 single spanned column is caught only when ||w||^2 is below 1.25.
 
 The reworked unit passes ``make lint`` and ``make elab`` in both builds,

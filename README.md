@@ -124,7 +124,7 @@ specification's.
 | 4x4 16-QAM vector error rate at 1e-2 vs exhaustive ML, seeds 1, 2, 3 | within 0.3 dB | 0.18, 0.19, 0.17 dB (60,000 vectors a point) | `make accuracy` |
 | Whitening, 2 layers of 16-QAM with one interferer at 0 to 40 dB above the noise, irc=1 vs float ML on the whitened signal | within 0.3 dB | 0.00 to 0.03 dB (40,000 vectors a point) | `make accuracy` |
 | 4x4 64-QAM at 24 dB, LLR signs agreeing with unbounded max-log where above 1.0 | at least 99% | 99.83% | `make accuracy` |
-| Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers | | 0.125%, 0.013%, 0 of groups; rank-2 74.7%, 90.5%, 97.0% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
+| Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers | | 0.050%, 0.025%, 0 of groups; rank-2 75.7%, 90.5%, 96.9% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
 | tbr_qr latency and rate | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
 | tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 76 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
 | tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,491,159 cells, +1,367 and +1,488 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |

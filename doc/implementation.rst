@@ -632,7 +632,7 @@ the parameters of its largest instance in the small build:
 ========================  ========================  =========  ======
 Part                      Parameters                Instances  Cells
 ========================  ========================  =========  ======
-``tbr_irc_apply_row``     ``ROW=3``                 8          32,866
+``tbr_irc_apply_row``     ``ROW=3``                 8          34,006
 ``tbr_irc_buffer``        ``WIDTH=868 DEPTH=32``    2          7,704
 ``tbr_irc_lane_half``     ``PART=0``                12         23,867
 ``tbr_irc_scale_root``    none                      4          9,922

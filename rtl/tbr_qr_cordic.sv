@@ -26,26 +26,22 @@ module tbr_qr_cordic
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
-  // Every shifted term is rounded half up. The rounding bit enters the adder
-  // as its carry-in, so each update stays one add.
+  // Every shifted term is rounded half up, and a subtraction adds the
+  // inverted term with the inverted rounding bit. The rounding bit is then
+  // the adder's carry-in, so each update stays one add. A separate add and
+  // subtraction behind a mux map about a third larger with the area script.
   function automatic logic round_bit(input wide_t value, input int shift);
     if (shift == 0) return 1'b0;
     return value[shift-1];
   endfunction
 
-  function automatic wide_t add_rounded(input wide_t base, input wide_t value, input int shift);
+  function automatic wide_t shift_add(input wide_t base, input wide_t value, input int shift,
+                                      input logic subtract);
     wide_t term;
-    term = value >>> shift;
-    return base + term + round_bit(value, shift);
-  endfunction
-
-  // Written as base + ~term + !round, because Yosys maps base - term - round
-  // to a three-input sum.
-  function automatic wide_t subtract_rounded(input wide_t base, input wide_t value,
-                                             input int shift);
-    wide_t term;
-    term = ~(value >>> shift);
-    return base + term + !round_bit(value, shift);
+    logic  carry;
+    term  = (value >>> shift) ^ wide_t'({WIDE_W{subtract}});
+    carry = round_bit(value, shift) ^ subtract;
+    return base + term + carry;
   endfunction
 
   // Row roles of a real level: the upper row of a pair, the lower row, or a row that sits out
@@ -126,29 +122,17 @@ module tbr_qr_cordic
           default: ;
         endcase
       end else if (LEVEL == 0) begin
-        if (dir[row]) begin
-          re_nxt[row] = add_rounded(re[row], im[row], ITER);
-          im_nxt[row] = subtract_rounded(im[row], re[row], ITER);
-        end else begin
-          re_nxt[row] = subtract_rounded(re[row], im[row], ITER);
-          im_nxt[row] = add_rounded(im[row], re[row], ITER);
-        end
+        re_nxt[row] = shift_add(re[row], im[row], ITER, !dir[row]);
+        im_nxt[row] = shift_add(im[row], re[row], ITER, dir[row]);
       end else if (is_upper(row)) begin
-        if (dir[row]) begin
-          re_nxt[row]               = add_rounded(re[row], re[(row+STRIDE)%ROWS], ITER);
-          re_nxt[(row+STRIDE)%ROWS] = subtract_rounded(re[(row+STRIDE)%ROWS], re[row], ITER);
-          im_nxt[row]               = add_rounded(im[row], im[(row+STRIDE)%ROWS], ITER);
-          im_nxt[(row+STRIDE)%ROWS] = subtract_rounded(im[(row+STRIDE)%ROWS], im[row], ITER);
-        end else begin
-          re_nxt[row]               = subtract_rounded(re[row], re[(row+STRIDE)%ROWS], ITER);
-          re_nxt[(row+STRIDE)%ROWS] = add_rounded(re[(row+STRIDE)%ROWS], re[row], ITER);
-          im_nxt[row]               = subtract_rounded(im[row], im[(row+STRIDE)%ROWS], ITER);
-          im_nxt[(row+STRIDE)%ROWS] = add_rounded(im[(row+STRIDE)%ROWS], im[row], ITER);
-        end
+        re_nxt[row]               = shift_add(re[row], re[(row+STRIDE)%ROWS], ITER, !dir[row]);
+        re_nxt[(row+STRIDE)%ROWS] = shift_add(re[(row+STRIDE)%ROWS], re[row], ITER, dir[row]);
+        im_nxt[row]               = shift_add(im[row], im[(row+STRIDE)%ROWS], ITER, !dir[row]);
+        im_nxt[(row+STRIDE)%ROWS] = shift_add(im[(row+STRIDE)%ROWS], im[row], ITER, dir[row]);
       end else if (!is_lower(row) && ITER < FACTORS) begin
         // Sitting out: the constant gain factor keeps the row at the level's scale.
-        re_nxt[row] = add_rounded(re[row], re[row], factor_shift(ITER));
-        im_nxt[row] = add_rounded(im[row], im[row], factor_shift(ITER));
+        re_nxt[row] = shift_add(re[row], re[row], factor_shift(ITER), 1'b0);
+        im_nxt[row] = shift_add(im[row], im[row], factor_shift(ITER), 1'b0);
       end
     end
   end

@@ -30,17 +30,14 @@ module tbr_qr_cordic
   // inverted term with the inverted rounding bit. The rounding bit is then
   // the adder's carry-in, so each update stays one add. A separate add and
   // subtraction behind a mux map about a third larger with the area script.
-  function automatic logic round_bit(input wide_t value, input int shift);
-    if (shift == 0) return 1'b0;
-    return value[shift-1];
-  endfunction
-
   function automatic wide_t shift_add(input wide_t base, input wide_t value, input int shift,
                                       input logic subtract);
-    wide_t term;
-    logic  carry;
-    term  = (value >>> shift) ^ wide_t'({WIDE_W{subtract}});
-    carry = round_bit(value, shift) ^ subtract;
+    logic signed [WIDE_W:0] halves;  // value >>> shift, then the rounding bit
+    wide_t                  term;
+    logic                   carry;
+    halves = $signed({value, 1'b0}) >>> shift;
+    term   = halves[WIDE_W:1] ^ {WIDE_W{subtract}};
+    carry  = halves[0] ^ subtract;
     return base + term + carry;
   endfunction
 

@@ -598,13 +598,23 @@ Part               Stands for                                      Synthesized
 =================  ==============================================  ===========
 ``tbr_qr_scale``   ``u_scale`` with its ``tbr_qr_rsqrt``           36,027
 ``tbr_qr_pivot``   Keys, pivot and reorder of ``STEP=0``           23,925
-``tbr_qr_cordic``  Level 3, iteration 1 of the first step          3,304
+``tbr_qr_cordic``  Level 3, iteration 1 of the first step          3,567
 ``tbr_qr_out``     ``u_out``                                       33,537
 =================  ==============================================  ===========
 
 The counts were measured with ``make pnr UNIT=<part> PNR_MAX_CELLS=0``,
 which stops after synthesis. The count of ``tbr_qr_pivot`` includes six
 fakeregfile macros, five for the reorder RAM and one for the tag delay line.
+
+The CORDIC stages round their shifted terms half up. Each update is one
+adder whose second operand is inverted for a subtraction, because an add and
+a subtraction behind a mux, with the rounding bit as carry-in, mapped 35%
+larger with the area script that tbr_qr is synthesized with. We checked this
+outside any make target, with the flow's Yosys and ABC steps on 32 stage
+configurations (6 and 8 rows, every level, iterations 0, 1, 3 and 6). The
+single-adder form totals 204,264 cells against 206,039 for the truncating
+stages, with 0.3% more cell area, so the size of tbr_qr should not change
+much. The full-size synthesis of tbr_qr has not been run again since.
 
 We took the first step because only it computes the column keys and
 compares them for the pivot, and it has six rows against five in the last
@@ -670,7 +680,8 @@ run times are therefore only a guide. Since these runs, ``tbr_rot_row``,
 ``tbr_llr_leaf`` and ``tbr_qr_pivot`` have only had port types and one
 constant moved into their packages, which leaves their logic as it was.
 ``tbr_list`` is 7% past the 40,000-cell guide, so it was run with
-``PNR_MAX_CELLS=45000`` and laid out whole.
+``PNR_MAX_CELLS=45000`` and laid out whole. ``tbr_qr_cordic`` was laid out
+again on its own, with ``SYN_CORES=1``, once its shifted terms were rounded.
 
 =======================  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============================
 Unit or part             Cells  Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
@@ -686,7 +697,7 @@ tbr_ing                                                                         
 ``tbr_rot_row``          30568  1312   0       478.5     1066.8    38.5     18.8     0         0    238 min   pass
 ``tbr_qr_scale``                                                                                              not finished (5_2_route)
 ``tbr_qr_pivot``                                                                                              not finished (5_2_route)
-``tbr_qr_cordic``        4544   339    0       485.7     1075.2    59.8     31.0     0         0    23 min    pass
+``tbr_qr_cordic``        4655   339    0       737.0     1190.6    57.7     30.7     0         0    34 min    pass
 ``tbr_qr_out``                                                                                                not finished (5_2_route)
 ``tbr_irc_apply_row``                                                                                         not finished (5_2_route)
 ``tbr_irc_buffer``                                                                                            not finished (4_1_cts)
@@ -934,8 +945,10 @@ stay at the RTL level in every run:
 Measured with ``make gate-check UNIT=<unit> PART=<netlist>``, once as it is
 and once with ``GATE_ARGS=+no_reset``, and with ``make gate-smoke
 UNIT=<unit> PART=<netlist>`` (``SYN_CORES=2``, ``JOBS=2``, one run at a time
-on a machine shared with other jobs). Cells are those of the flow's
-synthesis report, without macros and black boxes:
+on a machine shared with other jobs). The ``tbr_qr_cordic`` row was measured
+again with ``SYN_CORES=1`` and ``JOBS=1`` once its shifted terms were
+rounded. Cells are those of the flow's synthesis report, without macros and
+black boxes:
 
 ==================  ====================  =======  ====================  ================
 Netlist             Cells                 Check    ``+no_reset``         Top-level test
@@ -950,7 +963,7 @@ Netlist             Cells                 Check    ``+no_reset``         Top-lev
 ``tbr_qr_scale``    55,626                pass     fail, every cycle     pass, 736 cycles
 ``tbr_qr_step``     2,454                 pass     fail, every cycle     pass, 736 cycles
 ``tbr_qr_pivot``    26,692 and 6 macros   pass     fail, every cycle     pass, 736 cycles
-``tbr_qr_cordic``   4,470                 pass     pass, see below       pass, 736 cycles
+``tbr_qr_cordic``   5,053                 pass     pass, see below       pass, 736 cycles
 ``tbr_qr_out``      35,217                pass     fail, cycles 0 to 4   pass, 736 cycles
 ==================  ====================  =======  ====================  ================
 

@@ -447,7 +447,9 @@ tbr_qr
   width of its level. It latches the pivot's directions as the pivot passes,
   and the columns behind it use them. A rotating row spends one add per part
   in every stage, and a row that sits out spends one in each of the first
-  four stages of the level. In the last step the rows that no longer reach
+  four stages of the level. The rounding bit of a shifted term is the
+  adder's carry-in, and a subtraction is an add of the inverted term with
+  the inverted rounding bit. In the last step the rows that no longer reach
   row 0 are dropped after their last use.
 * A column's tag (index, scale, pivot flags and the side values of the steps
   before) is read by no stage of the array. It waits in a delay line on
@@ -578,21 +580,33 @@ tbr_qr latency, group taken to record offered        309 cycles       161 cycles
 Group spacing when fed back to back                  8 cycles         8 cycles
 Groups outstanding, at most                          64               64
 tbr_rot output rate, groups of 4 REs at full rate    0.50 RE/cycle    0.50 RE/cycle
-Worst forward R error, against its tolerance         0.60             0.39
-Worst forward sigma G error, against its tolerance   0.98             0.42
-Worst backward error, against its tolerance          0.77             0.79
+Worst forward R error, against its tolerance         0.40             0.39
+Worst forward sigma G error, against its tolerance   0.53             0.42
+Worst backward error, against its tolerance          0.79             0.74
 ===================================================  ===============  ===============
 
-``make test-qr-tiny`` fails. At seed 1, 6 of the near-zero groups exceed the
-forward sigma G tolerance, while RTL and model agree bit for bit. The cause is the
-rounding of the factors of a row that sits a level out. Each factor adds
-``x >>> s``, which rounds towards minus infinity, so an entry of -1 becomes
--5 after the four factors while +1 stays 1. In a group whose entries are a
-few LSBs this noise reaches the G columns. In a run of the model alone on 60,000 such
-groups, outside any make target, 184 exceeded the tolerance, against 16 with
-the full pair rotations of the earlier design. Carrying guard bits through the four factors and rounding
-once would remove the bias. It has not been done, and the test is listed as
-a known issue.
+``make test-qr-tiny`` passes. At seed 1 the run's worst forward sigma G
+error, near-zero groups included, is 0.50 of the tolerance. With floor
+shifts, 6 of the near-zero groups exceeded it, while RTL and model agreed
+bit for bit.
+
+We chose the rounding on the model alone, outside any make target, with
+180,000 such groups (three seeds of 60,000) and the bench's float check:
+
+==================================================  ===========  =============
+Shifts                                              Groups over  Worst sigma G
+                                                    tolerance    error
+==================================================  ===========  =============
+Floor everywhere                                    518          1.39
+Gain factors rounded half up                        299          1.34
+Gain factors with 8 guard bits, rounded once        335          1.30
+Every micro-rotation and gain factor rounded        0            0.52
+==================================================  ===========  =============
+
+The gain factors alone are therefore not the cause. The floor shifts of the
+56 micro-rotations of a step bias the small data columns far more than the
+four factors do. Rounding every shifted term half up brings the mean sigma G
+error on these groups from 0.55 to 0.20 of the tolerance.
 
 The flag rates below count groups with at least one flagged layer, which is
 what the rank counter counts. They were measured with
@@ -602,9 +616,9 @@ point.
 ===========================  ==========  ==========  ==========
 Channel                      10 dB       20 dB       30 dB
 ===========================  ==========  ==========  ==========
-i.i.d. Rayleigh, 4 by 4      0.125%      0.013%      0
+i.i.d. Rayleigh, 4 by 4      0.138%      0           0
 i.i.d. Rayleigh, 2 by 4      0           0           0
-Rank 2, 4 by 4               74.7%       90.5%       97.0%
+Rank 2, 4 by 4               74.5%       90.6%       96.6%
 ===========================  ==========  ==========  ==========
 
 The flag catches a rank-2 group when both spanned columns pass the loose
@@ -612,7 +626,7 @@ test, or one of them the strict test. It misses a group when one spanned
 column has combining weights beyond the loose test's reach, so that only one
 position passes. At 20 dB a column with four antennas' worth of energy is
 reached up to 1 + ||w||^2 of about 20, and the reach grows with the SNR,
-which is why the rate rises from 75% at 10 dB to 97% at 30 dB. A group with a
+which is why the rate rises from 74% at 10 dB to 97% at 30 dB. A group with a
 single spanned column is caught only when ||w||^2 is below 1.25.
 
 The reworked unit passes ``make lint`` and ``make elab`` in both builds,

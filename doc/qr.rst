@@ -478,9 +478,9 @@ tbr_rot
   REs arrive about one QR latency ahead of their decomposition, which at
   0.5 RE a cycle is about 160 REs.
 * A head FIFO behind the wait buffer holds the REs read ahead of the issue
-  logic. A read reaches it two cycles after it is issued, so three entries
-  keep one read a cycle going. It has four, because the count check of
-  ``tbr_fifo`` is a constant comparison at a depth of three and fails lint.
+  logic. A read reaches it two cycles after it is issued, and the read
+  credit counts the entries before the pop of the same cycle, so three
+  entries keep one read a cycle going.
 * The multiplier array has 8 complex multipliers in two rows. In the large
   build an RE uses it for two cycles (layers 0 and 1, then 2 and 3). Each
   row is a ``tbr_rot_row``, which registers its row of G and its own copy of
@@ -581,14 +581,14 @@ Group spacing when fed back to back                  8 cycles         8 cycles
 Groups outstanding, at most                          64               64
 tbr_rot output rate, groups of 4 REs at full rate    0.50 RE/cycle    0.50 RE/cycle
 Worst forward R error, against its tolerance         0.40             0.39
-Worst forward sigma G error, against its tolerance   0.53             0.42
-Worst backward error, against its tolerance          0.79             0.74
+Worst forward sigma G error, against its tolerance   0.50             0.42
+Worst backward error, against its tolerance          0.79             0.78
 ===================================================  ===============  ===============
 
-``make test-qr-tiny`` passes. At seed 1 the run's worst forward sigma G
-error, near-zero groups included, is 0.50 of the tolerance. With floor
-shifts, 6 of the near-zero groups exceeded it, while RTL and model agreed
-bit for bit.
+``make test-qr-tiny`` passes at seed 1, with the worst forward sigma G error
+of its near-zero groups at 0.50 of the tolerance, and RTL and model agree bit
+for bit. Seeds 2, 3 and 4, run by hand on the same bench, gave 0.42, 0.48 and
+0.45. With floor shifts, 6 of these groups exceeded the tolerance at seed 1.
 
 We chose the rounding on the model alone, outside any make target, with
 180,000 such groups (three seeds of 60,000) and the bench's float check:
@@ -603,10 +603,11 @@ Gain factors with 8 guard bits, rounded once        335          1.30
 Every micro-rotation and gain factor rounded        0            0.52
 ==================================================  ===========  =============
 
-The gain factors alone are therefore not the cause. The floor shifts of the
-56 micro-rotations of a step bias the small data columns far more than the
-four factors do. Rounding every shifted term half up brings the mean sigma G
-error on these groups from 0.55 to 0.20 of the tolerance.
+The gain factors alone are therefore not the cause, although a floor shift
+takes an entry of -1 to -5 over the four of them. The floor shifts of the 56
+micro-rotations of a step bias the small data columns far more. Rounding
+every shifted term half up brings the mean sigma G error on these groups
+from 0.55 to 0.20 of the tolerance.
 
 The flag rates below count groups with at least one flagged layer, which is
 what the rank counter counts. They were measured with
@@ -616,9 +617,9 @@ point.
 ===========================  ==========  ==========  ==========
 Channel                      10 dB       20 dB       30 dB
 ===========================  ==========  ==========  ==========
-i.i.d. Rayleigh, 4 by 4      0.138%      0           0
+i.i.d. Rayleigh, 4 by 4      0.050%      0.025%      0
 i.i.d. Rayleigh, 2 by 4      0           0           0
-Rank 2, 4 by 4               74.5%       90.6%       96.6%
+Rank 2, 4 by 4               75.7%       90.5%       96.9%
 ===========================  ==========  ==========  ==========
 
 The flag catches a rank-2 group when both spanned columns pass the loose
@@ -626,7 +627,7 @@ test, or one of them the strict test. It misses a group when one spanned
 column has combining weights beyond the loose test's reach, so that only one
 position passes. At 20 dB a column with four antennas' worth of energy is
 reached up to 1 + ||w||^2 of about 20, and the reach grows with the SNR,
-which is why the rate rises from 74% at 10 dB to 97% at 30 dB. A group with a
+which is why the rate rises from 76% at 10 dB to 97% at 30 dB. A group with a
 single spanned column is caught only when ||w||^2 is below 1.25.
 
 The reworked unit passes ``make lint`` and ``make elab`` in both builds,

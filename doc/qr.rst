@@ -447,7 +447,9 @@ tbr_qr
   width of its level. It latches the pivot's directions as the pivot passes,
   and the columns behind it use them. A rotating row spends one add per part
   in every stage, and a row that sits out spends one in each of the first
-  four stages of the level. In the last step the rows that no longer reach
+  four stages of the level. The rounding bit of a shifted term is the
+  adder's carry-in, and a subtraction is an add of the inverted term with
+  the inverted rounding bit. In the last step the rows that no longer reach
   row 0 are dropped after their last use.
 * A column's tag (index, scale, pivot flags and the side values of the steps
   before) is read by no stage of the array. It waits in a delay line on
@@ -579,16 +581,33 @@ Group spacing when fed back to back                  8 cycles         8 cycles
 Groups outstanding, at most                          64               64
 tbr_rot output rate, groups of 4 REs at full rate    0.50 RE/cycle    0.50 RE/cycle
 Worst forward R error, against its tolerance         0.40             0.39
-Worst forward sigma G error, against its tolerance   0.53             0.42
-Worst backward error, against its tolerance          0.79             0.79
+Worst forward sigma G error, against its tolerance   0.50             0.42
+Worst backward error, against its tolerance          0.79             0.78
 ===================================================  ===============  ===============
 
 ``make test-qr-tiny`` passes at seed 1, with the worst forward sigma G error
 of its near-zero groups at 0.50 of the tolerance, and RTL and model agree bit
 for bit. Seeds 2, 3 and 4, run by hand on the same bench, gave 0.42, 0.48 and
-0.45. Before the shifted terms were rounded half up, 6 of these groups
-exceeded the tolerance at seed 1, because a floor shift took an entry of -1
-to -5 over the four sit-out factors.
+0.45. With floor shifts, 6 of these groups exceeded the tolerance at seed 1.
+
+We chose the rounding on the model alone, outside any make target, with
+180,000 such groups (three seeds of 60,000) and the bench's float check:
+
+==================================================  ===========  =============
+Shifts                                              Groups over  Worst sigma G
+                                                    tolerance    error
+==================================================  ===========  =============
+Floor everywhere                                    518          1.39
+Gain factors rounded half up                        299          1.34
+Gain factors with 8 guard bits, rounded once        335          1.30
+Every micro-rotation and gain factor rounded        0            0.52
+==================================================  ===========  =============
+
+The gain factors alone are therefore not the cause, although a floor shift
+takes an entry of -1 to -5 over the four of them. The floor shifts of the 56
+micro-rotations of a step bias the small data columns far more. Rounding
+every shifted term half up brings the mean sigma G error on these groups
+from 0.55 to 0.20 of the tolerance.
 
 The flag rates below count groups with at least one flagged layer, which is
 what the rank counter counts. They were measured with

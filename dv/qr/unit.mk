@@ -66,6 +66,7 @@ QR_TINY := $(BUILD)/qr-tiny
 
 .PHONY: test-qr-tiny
 test-qr-tiny:
+	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory BUILD=$(QR_TINY) $(QR_TINY)/qr/large/Vtbr_qr_tb > $(QR_TINY).build.log 2>&1 || \
 	  { tail -20 $(QR_TINY).build.log; exit 1; }
 	@log=$(QR_TINY)/large-tiny.log; \

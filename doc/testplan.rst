@@ -803,8 +803,9 @@ Three further figures are printed and are not pass criteria:
 
 The ``test-long`` figures below come from one run of ``make test-long
 JOBS=2 COVERAGE=0`` as a whole, on seed 1, on a machine shared with
-synthesis runs. The ``test-top`` figures come from the test stage of one
-run of ``.ci/run``. Latency is in cycles from
+synthesis runs, before the CORDIC shifts were rounded and the whitening
+products got their operand registers. The ``test-top`` figures come from
+the test stage of one run of ``.ci/run`` with both changes. Latency is in cycles from
 the last input beat of an RE.
 
 .. list-table::
@@ -839,9 +840,9 @@ the last input beat of an RE.
      - large
      - ``test-top``
      - 6,552
-     - 577, 563.6
-     - 368
-     - 81
+     - 579, 564.6
+     - 340
+     - 92
      - 0
    * - ``perf_full``
      - small
@@ -863,7 +864,7 @@ the last input beat of an RE.
      - small
      - ``test-top``
      - 3,276
-     - 349, 334.3
+     - 350, 335.3
      - 8
      - 0
      - 0

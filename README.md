@@ -110,33 +110,33 @@ specification's.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Input rate, large build, both carriers, group 4, pure noise | 0.5 RE/cycle, no backpressure | 0.501 RE/cycle, TREADY never low | `make test` (`perf`, large) |
-| Latency from last input beat to LLRs, large build | 1,024 cycles | worst 566, mean 543 | `make test` (`perf`, large) |
-| Same, one full symbol of 3,276 REs per carrier, irc=1 | 1,024 cycles, no backpressure | worst 577, mean 564, TREADY never low | `make test` (`perf_full +SYMBOLS=1 +IRC=1`, large) |
-| Same, 4 full symbols per carrier, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 573 and 582, mean 555 and 564, TREADY never low | `make test-long` (`perf_full`, large) |
-| Same, SNR stepping from -5 to 40 dB over ten full symbols | 1,024 cycles, no backpressure | worst 587, mean 553, TREADY never low | `make test-long` (`snr_sweep`, large) |
-| Same after an easy stretch followed by noise, both carriers | 1,024 cycles | worst 650 | `make test-long` (`easy_noise_full`) |
-| Engine slots lost while REs waited, and result-buffer waits, 4 full symbols | | 1,513 slots and 203 waits in 26,208 REs | `make test-long` (`perf_full`, large) |
-| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 339 cycles (one full symbol at irc=1: worst 349) | `make test` (`perf`, small) |
-| Same, 4 full symbols, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 343 and 350 cycles, TREADY never low | `make test-long` (`perf_full`, small) |
-| Robustness mix on full symbols, other carrier against a clean run of its own input | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`) |
-| Input stall after a truncated symbol of 1,638 missing REs | the interface specification's bound, 2,225 cycles here | 1,696 cycles | `make test-long` (`robust_full`) |
+| Latency from last input beat to LLRs, large build | 1,024 cycles | worst 564, mean 543 | `make test` (`perf`, large) |
+| Same, one full symbol of 3,276 REs per carrier, irc=1 | 1,024 cycles, no backpressure | worst 579, mean 565, TREADY never low | `make test` (`perf_full +SYMBOLS=1 +IRC=1`, large) |
+| Same, 4 full symbols per carrier, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 573 and 582, mean 555 and 564, TREADY never low | `make test-long` (`perf_full`, large), previous release |
+| Same, SNR stepping from -5 to 40 dB over ten full symbols | 1,024 cycles, no backpressure | worst 587, mean 553, TREADY never low | `make test-long` (`snr_sweep`, large), previous release |
+| Same after an easy stretch followed by noise, both carriers | 1,024 cycles | worst 650 | `make test-long` (`easy_noise_full`), previous release |
+| Engine slots lost while REs waited, and result-buffer waits, 4 full symbols | | 1,513 slots and 203 waits in 26,208 REs | `make test-long` (`perf_full`, large), previous release |
+| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 339 cycles (one full symbol at irc=1: worst 350) | `make test` (`perf`, small) |
+| Same, 4 full symbols, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 343 and 350 cycles, TREADY never low | `make test-long` (`perf_full`, small), previous release |
+| Robustness mix on full symbols, other carrier against a clean run of its own input | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`), previous release |
+| Input stall after a truncated symbol of 1,638 missing REs | the interface specification's bound, 2,225 cycles here | 1,696 cycles | `make test-long` (`robust_full`), previous release |
 | Head-of-line drain after a long sink stall | | 1.00 RE/cycle | `make test` (`hol_drain`) |
 | 4x4 16-QAM vector error rate at 1e-2 vs exhaustive ML, seeds 1, 2, 3 | within 0.3 dB | 0.18, 0.19, 0.17 dB (60,000 vectors a point) | `make accuracy` |
 | Whitening, 2 layers of 16-QAM with one interferer at 0 to 40 dB above the noise, irc=1 vs float ML on the whitened signal | within 0.3 dB | 0.00 to 0.03 dB (40,000 vectors a point) | `make accuracy` |
 | 4x4 64-QAM at 24 dB, LLR signs agreeing with unbounded max-log where above 1.0 | at least 99% | 99.83% | `make accuracy` |
 | Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers | | 0.050%, 0.025%, 0 of groups; rank-2 75.7%, 90.5%, 96.9% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
 | tbr_qr latency and rate | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
-| tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 76 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
-| tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,491,159 cells, +1,367 and +1,488 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
-| Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +171 and +426 ps, smallest link +605 ps (engine load ready into tbr_disp) | `make synth` |
+| tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 77 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
+| tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,491,159 cells, +1,367 and +1,488 ps, before the CORDIC shifts were rounded | `make synth` (`synth-abstract UNIT=tbr_qr`) |
+| Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +171 and +426 ps, smallest link +605 ps (engine load ready into tbr_disp), on an earlier RTL (see below) | `make synth` |
 | Wall time of the whole-design synthesis and linked timing | well under two hours | 3 hours 27 minutes on a machine loaded about four times over | `make synth` |
 | Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
 | Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 7 pass (tbr_cmd, tbr_egr, tbr_disp and the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row and tbr_qr_cordic), none fails, 11 not finished | `make pnr UNIT=<unit>` |
 | Proofs | | 29 pass: 22 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 98.6% lines (3,125 of 3,170), 96.6% branches (865 of 895), 69 of 69 points | `make coverage` |
+| Line and branch coverage, cover points | 90%, every point | 98.6% lines (3,143 of 3,187), 96.8% branches (870 of 899), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
-| `make ci` on this machine | 120 minutes on 2 cores | 65 minutes on 2 cores for the previous release (`taskset -c 0,1`, JOBS=2, 7,554 CPU seconds). This release: 65 minutes on 4 cores shared with layouts (`taskset -c 4-7`, JOBS=4, 9,319 CPU seconds; `.ci/run` on a clean clone, 88 passed, 0 failed) | `.ci/run` |
+| `make ci` on this machine | 120 minutes on 2 cores | 65 minutes on 2 cores for an earlier release (`taskset -c 0,1`, JOBS=2, 7,554 CPU seconds). This release: 92 minutes with JOBS=3 on 8 cores shared with layouts and gate-level builds (10,723 CPU seconds; `.ci/run` on a clean clone, 95 passed, 0 failed) | `.ci/run` |
 
 Per-unit synthesis of the large build (`make synth-unit`) passes at the slow
 corner for every unit: tbr_cmd (+237 ps), tbr_ing (+982 ps), tbr_irc
@@ -147,7 +147,7 @@ reorder, wait and tag buffers on fakeregfile macros.
 
 ### What was run and what was not
 
-- `make test-long` ran whole on this release, 15 passed and 0 failed in 20 minutes with `JOBS=2`.
+- `make test-long` ran whole on the previous release, 15 passed and 0 failed in 20 minutes with `JOBS=2`. It has not run on this release, whose rounded CORDIC shifts change the LLRs and whose whitening products take one more cycle, so its figures in the table above are the previous release's. The short-list `perf` and `perf_full` figures were measured on this release.
 - `make synth` ran as one target and passes: every part synthesized, the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists, the other units linked with their real logic, and every link timed at both corners. It read the RTL before tbr_irc's factor pipeline was cut into parts for layout and while the head FIFO of tbr_rot had 4 entries, and the current tbr_irc has not been synthesized in the large build.
 - `make pnr` passes on tbr_cmd, tbr_egr and tbr_disp (second attempt), laid out whole, and on the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row and tbr_qr_cordic. Units past the 40,000-cell guide are laid out by one copy of each distinct part (`PNR_PARTS_<unit>`, with the parameters of the instance it stands for), because routing takes about an hour per 30,000 cells here: tbr_llr by its leaf and bit, tbr_rot by its row, tbr_srch by its expansion unit and list, tbr_qr by its scaling, pivot, widest CORDIC stage and output stage, and tbr_irc by its widest whitening row, group store, lane half, row root and scale entry. The glue left in each of these units' own modules is not laid out. The runs of tbr_ing, tbr_srch_expand, tbr_list, tbr_qr_scale, tbr_qr_pivot, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry had not finished when this release was cut. None has failed a check.
 - `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr, and each of them fails with `GATE_ARGS=+no_reset`, as it must. tbr_irc (1.08 million cells) and tbr_qr are too large to simulate whole here and are checked by parts (`PART=...`), each part with the rest of its unit at RTL level. It passes on the shells of both units, on the factor, first step, lane and vector multiplier of tbr_irc, and on the scaling, first step, pivot, CORDIC stage and output stage of tbr_qr. It has not run on the row scaling of tbr_irc (`tbr_irc_scale`). The tbr_irc parts were checked before its lane and row scaling were cut into smaller modules for layout.
@@ -161,7 +161,7 @@ reorder, wait and tag buffers on fakeregfile macros.
 - `make synth` took 3 hours 27 minutes against the aim of well under two hours, on a machine loaded about four times over, with tbr_qr's Yosys run (3 hours 2 minutes) the longest chain. Its time on a quiet machine has not been measured. It read tbr_irc before the factor pipeline was cut into parts for layout.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
-- `.ci/run` took 65 minutes on 2 cores of this machine for the previous release, inside the 120-minute limit but over the half-hour aim. This release needs 9,319 CPU seconds (7,554 before), mostly in the mutant stage (46 CPU minutes), the proofs (34) and the tests (31), so it has not been timed on 2 cores.
+- `.ci/run` took 65 minutes on 2 cores of this machine for an earlier release, inside the 120-minute limit but over the half-hour aim. This release needs 10,723 CPU seconds (9,319 for the previous one), mostly in the mutant stage (49 CPU minutes), the tests (45) and the proofs (35), and it has not been timed on 2 cores.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_pivot bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (203 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.

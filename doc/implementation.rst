@@ -698,7 +698,7 @@ tbr_egr                  7268   1273   3       407.5     477.2     50.6     8.2 
 tbr_disp                 14236  2203   3       298.1     424.5     12.1     3.8      0         0    169 min   pass
 tbr_ing                                                                                                       not finished (5_2_route)
 ``tbr_srch_expand``                                                                                           not finished (5_2_route)
-``tbr_list``                                                                                                  not finished (5_1_grt)
+``tbr_list``                                                                                                  not finished (5_2_route)
 ``tbr_llr_leaf``         4424   556    0       514.7     1094.7    90.3     31.0     0         0    28 min    pass
 ``tbr_llr_bit``          1301   90     0       915.0     1283.8    82.9     32.6     0         0    13 min    pass
 ``tbr_rot_row``          30568  1312   0       478.5     1066.8    38.5     18.8     0         0    238 min   pass
@@ -706,9 +706,9 @@ tbr_ing                                                                         
 ``tbr_qr_pivot``                                                                                              not finished (5_2_route)
 ``tbr_qr_cordic``        4655   339    0       737.0     1190.6    57.7     30.7     0         0    34 min    pass
 ``tbr_qr_out``                                                                                                not finished (5_2_route)
-``tbr_irc_apply_row``                                                                                         not finished (5_2_route)
+``tbr_irc_apply_row``    33431  1238   0       1088.6    1367.6    91.0     19.3     0         0    126 min   pass
 ``tbr_irc_buffer``                                                                                            not finished (4_1_cts)
-``tbr_irc_lane_half``                                                                                         not finished (5_1_grt)
+``tbr_irc_lane_half``                                                                                         not finished (5_2_route)
 ``tbr_irc_scale_root``                                                                                        not finished (5_2_route)
 ``tbr_irc_scale_entry``                                                                                       not finished (5_2_route)
 =======================  =====  =====  ======  ========  ========  =======  =======  ========  ===  ========  ==============================
@@ -733,11 +733,43 @@ macro. The same path is now its worst hold path at the fast corner, with
 includes two pauses of its detailed routing, while the views of
 ``make synth`` took the memory.
 
-The runs marked not finished were stopped in the step named when this
-release was cut, so they have no verdict. They are first attempts, except
-for tbr_ing, whose earlier runs were stopped by a lack of memory and by a
-shutdown of the machine. ``tbr_irc_buffer`` and ``tbr_irc_scale_root`` were
-started last, when memory allowed. No layout has failed a check.
+``tbr_irc_apply_row`` passes with the operand registers that now feed its
+products, with 1,088.6 ps of setup slack at the slow corner. Its run
+before them was stopped in global routing and is not counted.
+
+The runs marked not finished have no verdict. ``tbr_qr_scale``,
+``tbr_qr_pivot``, ``tbr_qr_out``, ``tbr_list``, ``tbr_irc_lane_half`` and the
+reworked ``tbr_irc_apply_row`` were run a second time, six at once beside a
+CI run and the gate-level builds, which pushed the machine's memory into
+swap. So that two of them could finish, we paused the detailed routing of
+``tbr_qr_scale``, ``tbr_qr_out``, ``tbr_irc_lane_half`` and ``tbr_list``, and
+they were stopped there when this release was cut. tbr_ing,
+``tbr_srch_expand``, ``tbr_irc_buffer``, ``tbr_irc_scale_root`` and
+``tbr_irc_scale_entry`` were queued behind them and did not start again.
+Their earlier runs were stopped as well, tbr_ing's by a lack of memory and
+by a shutdown of the machine.
+
+Global routing finished on the paused runs, and the flow's estimate of the
+worst setup slack at the slow corner after it is the best figure they have:
+
+========================  ===============
+Part                      Setup WC, ps
+========================  ===============
+``tbr_qr_scale``          +699.3
+``tbr_qr_out``            -194.8
+``tbr_list``              +436.4
+``tbr_irc_lane_half``     +714.2
+========================  ===============
+
+``tbr_qr_out`` misses setup there by 194.8 ps, on a path from its side-value
+input (``i_side``) through the rank-flag logic to its record output
+(``o_qr``). The part forms its record from ``i_side`` and its own rank
+registers without a register in between, so as a top of its own this path
+gets only the 20% of the period that the input and output delays leave it.
+Inside tbr_qr the same logic runs from the read port of the side-value RAM
+into the output RAM. A register for the side value inside ``tbr_qr_out``
+would give the part a register at each end of the path. It has not been
+added, and the miss is listed as a known issue.
 
 Gate-level simulation
 ---------------------
@@ -954,18 +986,24 @@ and once with ``GATE_ARGS=+no_reset``, and with ``make gate-smoke
 UNIT=<unit> PART=<netlist>`` (``SYN_CORES=2``, ``JOBS=2``, one run at a time
 on a machine shared with other jobs). The ``tbr_qr_cordic`` row was measured
 again with ``SYN_CORES=1`` and ``JOBS=1`` once its shifted terms were
-rounded. Cells are those of the flow's synthesis report, without macros and
-black boxes:
+rounded. The tbr_irc parts ran the top-level test with ``GATE_TEST="smoke
+irc_interferer"`` (``SYN_CORES=1``, ``JOBS=1``), and the figures give the
+cycles of each test. The checks of ``tbr_irc_lane`` and ``tbr_irc_scale``
+were run again after their arithmetic was cut into smaller modules, and the
+factor and step counts were taken then. These tbr_irc runs read the RTL
+before the products of ``tbr_irc_apply_row`` got their operand registers.
+Cells are those of the flow's synthesis report, without macros and black
+boxes:
 
 ==================  ====================  =======  ====================  ================
 Netlist             Cells                 Check    ``+no_reset``         Top-level test
 ==================  ====================  =======  ====================  ================
 ``tbr_irc``         46,047 and 18 macros  pass     fail, every cycle     pass, 736 cycles
-``tbr_irc_factor``  28,821                pass     fail, every cycle     not run
-``tbr_irc_step``    18,953                pass     fail, cycles 0 to 10  not run
-``tbr_irc_lane``    73,121                pass     fail, cycles 0 to 3   not run
-``tbr_irc_scale``                         not run  not run               not run
-``tbr_irc_apply``   155,570               pass     fail, cycle 0         not run
+``tbr_irc_factor``  29,296                pass     fail, every cycle     pass, 736 and 1733
+``tbr_irc_step``    19,018                pass     fail, cycles 0 to 10  pass, 736 and 1733
+``tbr_irc_lane``    78,591                pass     fail, cycles 0 to 3   pass, 736 and 1733
+``tbr_irc_scale``   229,872               pass     fail, cycles 0 to 15  pass, 736 and 1733
+``tbr_irc_apply``   155,570               pass     fail, cycle 0         pass, 736 and 1733
 ``tbr_qr``          1,604 and 9 macros    pass     fail, every cycle     pass, 736 cycles
 ``tbr_qr_scale``    55,626                pass     fail, every cycle     pass, 736 cycles
 ``tbr_qr_step``     2,454                 pass     fail, every cycle     pass, 736 cycles
@@ -996,15 +1034,15 @@ is known from the first edge whether reset is asserted or not, and the check
 cannot fail on this netlist. We did not change the check or the stimulus to
 make it fail.
 
-Icarus took at most 2.0 GB per check, for the 155,570 cells of
-``tbr_irc_apply`` (13 KB per cell). Every passing top-level run takes
-736 cycles and compares every output beat with the model's. The tbr_qr
-runs took 3 to 8 minutes each to build and run, with Verilator at up to
-1.3 GB. The tbr_irc shell took 51 minutes and 3.2 GB, almost all of it for
-the word-level model of the rest of the unit (12.7 MB of Verilog). Every
-part of tbr_irc carries the same model, so we expect each to take about as
-long. That is why no part of tbr_irc
-has run the top-level test yet.
+Icarus took at most 2.7 GB per check, for the 229,872 cells of
+``tbr_irc_scale``. Every passing top-level run compares every output beat
+with the model's, 4 beats of ``smoke`` and 96 of ``irc_interferer``. The
+tbr_qr runs took 3 to 8 minutes each to build and run, with Verilator at up
+to 1.3 GB. A tbr_irc run carries a word-level model of the rest of the unit
+(about 10 MB of Verilog) and took 16 to 63 minutes and 2.5 to 6.1 GB, the
+most for ``tbr_irc_scale`` and ``tbr_irc_apply``. The shell of tbr_irc has
+run ``smoke`` only, because its run with ``irc_interferer`` needed more free
+memory than the machine had beside the layouts.
 
 Note that ``smoke`` sends one irc=0 symbol. In tbr_irc it exercises the
 direct group path, RE pairing and both buffers, and it runs the factor,

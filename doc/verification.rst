@@ -751,8 +751,8 @@ above 1.0. The target is at least 99% agreement.
 Measured figures
 ----------------
 
-All figures come from one ``make accuracy`` run, which takes about 18
-minutes on two cores. It uses 60,000 vectors a point for the vector error
+All figures come from one ``make accuracy`` run on the model with rounded
+CORDIC shifts, which took 10 minutes with ``ACC_JOBS=1``. It uses 60,000 vectors a point for the vector error
 rate, 40,000 for whitening and 2,000 for the LLR signs, and all ten checks
 pass.
 
@@ -772,11 +772,11 @@ and 3:
 =========  ================  ================================
 Cause      Gap without it    Vectors over the fine sweep
 =========  ================  ================================
-rank       0.13, 0.15, 0.13  137, 120, 122
-cap hit    0.05, 0.05, 0.05  451, 473, 425
+rank       0.13, 0.15, 0.13  136, 121, 122
+cap hit    0.05, 0.05, 0.05  452, 475, 431
 missed     0.18, 0.19, 0.17  0, 0, 0
-rounding   0.11, 0.12, 0.10  252, 250, 238
-rescoring  0.16, 0.17, 0.15  54, 51, 47
+rounding   0.11, 0.13, 0.10  255, 248, 241
+rescoring  0.16, 0.18, 0.15  49, 45, 48
 =========  ================  ================================
 
 The caps that the pool grants at line rate are the largest single loss.

@@ -703,7 +703,7 @@ tbr_ing                                                                         
 ``tbr_llr_bit``          1301   90     0       915.0     1283.8    82.9     32.6     0         0    13 min    pass
 ``tbr_rot_row``          30568  1312   0       478.5     1066.8    38.5     18.8     0         0    238 min   pass
 ``tbr_qr_scale``                                                                                              not finished (5_2_route)
-``tbr_qr_pivot``                                                                                              not finished (5_2_route)
+``tbr_qr_pivot``         24822  1273   6       211.0     956.1     47.3     17.9     0         0    206 min   pass
 ``tbr_qr_cordic``        4655   339    0       737.0     1190.6    57.7     30.7     0         0    34 min    pass
 ``tbr_qr_out``                                                                                                not finished (5_2_route)
 ``tbr_irc_apply_row``    33431  1238   0       1088.6    1367.6    91.0     19.3     0         0    126 min   pass
@@ -732,6 +732,10 @@ macro. The same path is now its worst hold path at the fast corner, with
 ``tbr_rot_row`` passes with its 16 products and adder tree. Its run time
 includes two pauses of its detailed routing, while the views of
 ``make synth`` took the memory.
+
+``tbr_qr_pivot`` passes on its second run, with 211.0 ps of setup slack at
+the slow corner and 17.9 ps of hold at the fast corner. Its RTL has not
+changed since.
 
 ``tbr_irc_apply_row`` passes with the operand registers that now feed its
 products, with 1,088.6 ps of setup slack at the slow corner. Its run

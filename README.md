@@ -132,7 +132,7 @@ specification's.
 | Wall time of the whole-design synthesis and linked timing | well under two hours | 3 hours 27 minutes on a machine loaded about four times over | `make synth` |
 | Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
-| Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 8 pass (tbr_cmd, tbr_egr, tbr_disp and the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_cordic and tbr_irc_apply_row), 10 not finished, of which tbr_qr_out misses setup by 194.8 ps after global routing | `make pnr UNIT=<unit>` |
+| Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 9 pass (tbr_cmd, tbr_egr, tbr_disp and the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_pivot, tbr_qr_cordic and tbr_irc_apply_row), 9 not finished, of which tbr_qr_out misses setup by 194.8 ps after global routing | `make pnr UNIT=<unit>` |
 | Proofs | | 29 pass: 22 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
 | Line and branch coverage, cover points | 90%, every point | 98.6% lines (3,143 of 3,187), 96.8% branches (870 of 899), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
@@ -149,14 +149,14 @@ reorder, wait and tag buffers on fakeregfile macros.
 
 - `make test-long` ran whole on the previous release, 15 passed and 0 failed in 20 minutes with `JOBS=2`. It has not run on this release, whose rounded CORDIC shifts change the LLRs and whose whitening products take one more cycle, so its figures in the table above are the previous release's. The short-list `perf` and `perf_full` figures were measured on this release.
 - `make synth` ran as one target and passes: every part synthesized, the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists, the other units linked with their real logic, and every link timed at both corners. It read an earlier RTL: before tbr_irc's factor pipeline was cut into parts for layout and its whitening products got operand registers, before the CORDIC shifts of tbr_qr were rounded, and while the head FIFO of tbr_rot had 4 entries. The current tbr_irc, tbr_qr and tbr_rot have not been synthesized in the large build.
-- `make pnr` passes on tbr_cmd, tbr_egr and tbr_disp (second attempt), laid out whole, and on the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_cordic (again, with its rounded shifts) and tbr_irc_apply_row (with its operand registers). Units past the 40,000-cell guide are laid out by one copy of each distinct part (`PNR_PARTS_<unit>`, with the parameters of the instance it stands for), because routing takes about an hour per 30,000 cells here: tbr_llr by its leaf and bit, tbr_rot by its row, tbr_srch by its expansion unit and list, tbr_qr by its scaling, pivot, widest CORDIC stage and output stage, and tbr_irc by its widest whitening row, group store, lane half, row root and scale entry. The glue left in each of these units' own modules is not laid out. The second runs of tbr_list, tbr_qr_scale, tbr_qr_pivot, tbr_qr_out and tbr_irc_lane_half had not finished when this release was cut, four of them paused in detailed routing so that the others could finish, and tbr_ing, tbr_srch_expand, tbr_irc_buffer, tbr_irc_scale_root and tbr_irc_scale_entry did not run again. None has failed a check of the target, but tbr_qr_out misses setup after global routing (see the known issues).
+- `make pnr` passes on tbr_cmd, tbr_egr and tbr_disp (second attempt), laid out whole, and on the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_pivot (second run), tbr_qr_cordic (again, with its rounded shifts) and tbr_irc_apply_row (with its operand registers). Units past the 40,000-cell guide are laid out by one copy of each distinct part (`PNR_PARTS_<unit>`, with the parameters of the instance it stands for), because routing takes about an hour per 30,000 cells here: tbr_llr by its leaf and bit, tbr_rot by its row, tbr_srch by its expansion unit and list, tbr_qr by its scaling, pivot, widest CORDIC stage and output stage, and tbr_irc by its widest whitening row, group store, lane half, row root and scale entry. The glue left in each of these units' own modules is not laid out. The second runs of tbr_list, tbr_qr_scale, tbr_qr_out and tbr_irc_lane_half had not finished when this release was cut, paused in detailed routing so that the others could finish, and tbr_ing, tbr_srch_expand, tbr_irc_buffer, tbr_irc_scale_root and tbr_irc_scale_entry did not run again. None has failed a check of the target, but tbr_qr_out misses setup after global routing (see the known issues).
 - `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr, and each of them fails with `GATE_ARGS=+no_reset`, as it must. tbr_irc (1.08 million cells) and tbr_qr are too large to simulate whole here and are checked by parts (`PART=...`), each part with the rest of its unit at RTL level. It passes on the shells of both units, on the factor, first step, lane, row scaling and vector multiplier of tbr_irc, and on the scaling, first step, pivot, CORDIC stage and output stage of tbr_qr. The lane and row scaling were checked again after their arithmetic was cut into smaller modules. The tbr_rot netlist was made with the 4-entry head FIFO.
 - `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp, tbr_llr and tbr_rot, with our own flop models in place of the platform's, which raced in Verilator. By parts it passes on the shells of tbr_irc and tbr_qr, on every part of tbr_qr, and on every part of tbr_irc with `GATE_TEST="smoke irc_interferer"`, so the whitening path has run at gate level in each part. The tbr_irc parts ran on the RTL before the operand registers of tbr_irc_apply_row, and the tbr_irc shell has run `smoke` only. It has not run on tbr_srch with these flop models (its earlier run stopped at the test time limit, and this release's run did not fit in memory beside the layouts). A build of the top-level bench stops on any flop type that has no model of ours. The whole small-build netlist has not been simulated.
 - `make accuracy` ran on the model of this release.
 
 ## Known issues
 
-- Layout has not finished on tbr_ing, tbr_srch_expand, tbr_list, tbr_qr_scale, tbr_qr_pivot, tbr_qr_out, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry, so these have no verdict. tbr_list, tbr_qr_scale, tbr_qr_pivot, tbr_qr_out and tbr_irc_lane_half have been started twice, tbr_ing more often, and the other four once, and every run was stopped, by a lack of memory, a shutdown of the machine or the end of a release, while other runs shared the machine. After global routing the estimated worst setup slack at the slow corner is +699.3 ps for tbr_qr_scale, +436.4 ps for tbr_list and +714.2 ps for tbr_irc_lane_half. `tbr_list` is 7% past the 40,000-cell guide and is laid out whole with `PNR_MAX_CELLS=45000`. tbr_cmd and tbr_egr were laid out with a hold margin of 10 ps, before it was raised to 30 ps, and were not run again.
+- Layout has not finished on tbr_ing, tbr_srch_expand, tbr_list, tbr_qr_scale, tbr_qr_out, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry, so these have no verdict. tbr_list, tbr_qr_scale, tbr_qr_out and tbr_irc_lane_half have been started twice, tbr_ing more often, and the other four once, and every run was stopped, by a lack of memory, a shutdown of the machine or the end of a release, while other runs shared the machine. After global routing the estimated worst setup slack at the slow corner is +699.3 ps for tbr_qr_scale, +436.4 ps for tbr_list and +714.2 ps for tbr_irc_lane_half. `tbr_list` is 7% past the 40,000-cell guide and is laid out whole with `PNR_MAX_CELLS=45000`. tbr_cmd and tbr_egr were laid out with a hold margin of 10 ps, before it was raised to 30 ps, and were not run again.
 - tbr_qr_out misses setup by 194.8 ps after global routing, on a path from its side-value input through the rank-flag logic to its record output, which has no register inside the part and so gets only the 20% of the period that the port delays leave. Inside tbr_qr the path runs from the side RAM's read port to the output RAM. A register for the side value inside tbr_qr_out would fix the part's timing. It has not been added.
 - tbr_irc and tbr_qr are simulated at gate level by parts only. The tbr_irc parts ran the top-level test on the RTL before the operand registers of tbr_irc_apply_row, and the tbr_irc shell has not run `irc_interferer`. The gate-level top-level test has not run on tbr_srch with the flop models, because its build needs about 9 GB free. Its earlier run, with the platform's flop models, stopped at the test time limit.
 - `make synth` took 3 hours 27 minutes against the aim of well under two hours, on a machine loaded about four times over, with tbr_qr's Yosys run (3 hours 2 minutes) the longest chain. Its time on a quiet machine has not been measured. It read an earlier RTL of tbr_irc, tbr_qr and tbr_rot, as listed above.

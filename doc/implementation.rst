@@ -747,9 +747,10 @@ reworked ``tbr_irc_apply_row`` were run a second time, six at once beside a
 CI run and the gate-level builds, which pushed the machine's memory into
 swap. So that two of them could finish, we paused the detailed routing of
 ``tbr_qr_scale``, ``tbr_qr_out``, ``tbr_irc_lane_half`` and ``tbr_list``, and
-they were stopped there when this release was cut. tbr_ing,
-``tbr_srch_expand``, ``tbr_irc_buffer``, ``tbr_irc_scale_root`` and
-``tbr_irc_scale_entry`` were queued behind them and did not start again.
+they were stopped there when this release was cut. ``tbr_srch_expand``
+started again only in the last minutes and was stopped in synthesis, and
+tbr_ing, ``tbr_irc_buffer``, ``tbr_irc_scale_root`` and
+``tbr_irc_scale_entry`` did not start again.
 Their earlier runs were stopped as well, tbr_ing's by a lack of memory and
 by a shutdown of the machine.
 

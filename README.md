@@ -149,7 +149,7 @@ reorder, wait and tag buffers on fakeregfile macros.
 
 - `make test-long` ran whole on the previous release, 15 passed and 0 failed in 20 minutes with `JOBS=2`. It has not run on this release, whose rounded CORDIC shifts change the LLRs and whose whitening products take one more cycle, so its figures in the table above are the previous release's. The short-list `perf` and `perf_full` figures were measured on this release.
 - `make synth` ran as one target and passes: every part synthesized, the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists, the other units linked with their real logic, and every link timed at both corners. It read an earlier RTL: before tbr_irc's factor pipeline was cut into parts for layout and its whitening products got operand registers, before the CORDIC shifts of tbr_qr were rounded, and while the head FIFO of tbr_rot had 4 entries. The current tbr_irc, tbr_qr and tbr_rot have not been synthesized in the large build.
-- `make pnr` passes on tbr_cmd, tbr_egr and tbr_disp (second attempt), laid out whole, and on the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_pivot (second run), tbr_qr_cordic (again, with its rounded shifts) and tbr_irc_apply_row (with its operand registers). Units past the 40,000-cell guide are laid out by one copy of each distinct part (`PNR_PARTS_<unit>`, with the parameters of the instance it stands for), because routing takes about an hour per 30,000 cells here: tbr_llr by its leaf and bit, tbr_rot by its row, tbr_srch by its expansion unit and list, tbr_qr by its scaling, pivot, widest CORDIC stage and output stage, and tbr_irc by its widest whitening row, group store, lane half, row root and scale entry. The glue left in each of these units' own modules is not laid out. The second runs of tbr_list, tbr_qr_scale, tbr_qr_out and tbr_irc_lane_half had not finished when this release was cut, paused in detailed routing so that the others could finish, and tbr_ing, tbr_srch_expand, tbr_irc_buffer, tbr_irc_scale_root and tbr_irc_scale_entry did not run again. None has failed a check of the target, but tbr_qr_out misses setup after global routing (see the known issues).
+- `make pnr` passes on tbr_cmd, tbr_egr and tbr_disp (second attempt), laid out whole, and on the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_pivot (second run), tbr_qr_cordic (again, with its rounded shifts) and tbr_irc_apply_row (with its operand registers). Units past the 40,000-cell guide are laid out by one copy of each distinct part (`PNR_PARTS_<unit>`, with the parameters of the instance it stands for), because routing takes about an hour per 30,000 cells here: tbr_llr by its leaf and bit, tbr_rot by its row, tbr_srch by its expansion unit and list, tbr_qr by its scaling, pivot, widest CORDIC stage and output stage, and tbr_irc by its widest whitening row, group store, lane half, row root and scale entry. The glue left in each of these units' own modules is not laid out. The second runs of tbr_list, tbr_qr_scale, tbr_qr_out and tbr_irc_lane_half had not finished when this release was cut, paused in detailed routing so that the others could finish, tbr_srch_expand was started again only in the last minutes and stopped in synthesis, and tbr_ing, tbr_irc_buffer, tbr_irc_scale_root and tbr_irc_scale_entry did not run again. None has failed a check of the target, but tbr_qr_out misses setup after global routing (see the known issues).
 - `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr, and each of them fails with `GATE_ARGS=+no_reset`, as it must. tbr_irc (1.08 million cells) and tbr_qr are too large to simulate whole here and are checked by parts (`PART=...`), each part with the rest of its unit at RTL level. It passes on the shells of both units, on the factor, first step, lane, row scaling and vector multiplier of tbr_irc, and on the scaling, first step, pivot, CORDIC stage and output stage of tbr_qr. The lane and row scaling were checked again after their arithmetic was cut into smaller modules. The tbr_rot netlist was made with the 4-entry head FIFO.
 - `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp, tbr_llr and tbr_rot, with our own flop models in place of the platform's, which raced in Verilator. By parts it passes on the shells of tbr_irc and tbr_qr, on every part of tbr_qr, and on every part of tbr_irc with `GATE_TEST="smoke irc_interferer"`, so the whitening path has run at gate level in each part. The tbr_irc parts ran on the RTL before the operand registers of tbr_irc_apply_row, and the tbr_irc shell has run `smoke` only. It has not run on tbr_srch with these flop models (its earlier run stopped at the test time limit, and this release's run did not fit in memory beside the layouts). A build of the top-level bench stops on any flop type that has no model of ours. The whole small-build netlist has not been simulated.
 - `make accuracy` ran on the model of this release.

@@ -153,7 +153,7 @@ reorder, wait and tag buffers on fakeregfile macros.
 - `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr, and each of them fails with `GATE_ARGS=+no_reset`, as it must. tbr_irc (1.08 million cells) and tbr_qr are too large to simulate whole here and are checked by parts (`PART=...`), each part with the rest of its unit at RTL level. It passes on the shells of both units, on the factor, first step, lane, row scaling and vector multiplier of tbr_irc, and on the scaling, first step, pivot, CORDIC stage and output stage of tbr_qr. The lane and row scaling were checked again after their arithmetic was cut into smaller modules. The tbr_rot netlist was made with the 4-entry head FIFO.
 - `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp, tbr_llr and tbr_rot, with our own flop models in place of the platform's, which raced in Verilator. By parts it passes on the shells of tbr_irc and tbr_qr, on every part of tbr_qr, and on every part of tbr_irc with `GATE_TEST="smoke irc_interferer"`, so the whitening path has run at gate level in each part. The tbr_irc parts ran on the RTL before the operand registers of tbr_irc_apply_row, and the tbr_irc shell has run `smoke` only. It has not run on tbr_srch with these flop models (its earlier run stopped at the test time limit, and this release's run did not fit in memory beside the layouts). A build of the top-level bench stops on any flop type that has no model of ours. The whole small-build netlist has not been simulated.
 - `make accuracy` ran on the model of this release.
-- `.ci/run` ran on a clean clone of this release before tbr_qr_cordic's updates were rewritten as one adder each (same function, bit for bit). After that rewrite we ran `make lint`, `make test-qr`, `make test-qr-tiny`, and `smoke`, `irc_interferer` and `random` on both builds, and all passed.
+- `.ci/run` ran on a clean clone of this release before tbr_qr_cordic's updates were rewritten as one adder each (same function, bit for bit). After that rewrite we ran `make lint`, `make elab`, `make test-qr`, `make test-qr-tiny`, and `smoke`, `irc_interferer` and `random` on both builds, and all passed.
 
 ## Known issues
 

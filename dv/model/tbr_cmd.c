@@ -190,29 +190,12 @@ static int known_offset(uint32_t offset)
   }
 }
 
-static int mapped(const tbr_model *m, uint32_t addr)
-{
-  uint32_t offset;
-
-  switch (addr) {
-  case TBR_ID: case TBR_BUILD: case TBR_ABORT: case TBR_IRQ_STATUS: case TBR_IRQ_ENABLE:
-  case TBR_CNT_BLOCK:
-    return 1;
-  default:
-    break;
-  }
-  return carrier_of(m, addr, &offset) >= 0 && known_offset(offset);
-}
-
 /* Clears keep the events of their own cycle. A write with no strobe set
  * changes nothing, so it neither pushes nor clears. Any strobe clears a
  * whole counter. */
 static int apb_write(tbr_model *m, uint32_t addr, uint32_t data, uint32_t keep)
 {
   uint32_t offset;
-
-  if (keep == 0)
-    return !mapped(m, addr);
 
   /* GLOBAL */
   switch (addr) {
@@ -231,7 +214,8 @@ static int apb_write(tbr_model *m, uint32_t addr, uint32_t data, uint32_t keep)
     m->irq_enable = ((m->irq_enable & ~keep) | (data & keep)) & irq_mask(&m->build);
     return 0;
   case TBR_CNT_BLOCK:
-    m->cnt_block = m->block_new;
+    if (keep)
+      m->cnt_block = m->block_new;
     return 0;
   default:
     break;
@@ -241,6 +225,8 @@ static int apb_write(tbr_model *m, uint32_t addr, uint32_t data, uint32_t keep)
   int c = carrier_of(m, addr, &offset);
   if (c < 0 || !known_offset(offset))
     return 1;
+  if (keep == 0)
+    return 0;
   switch (offset) {
   case 0x00:
   case 0x04:

@@ -26,7 +26,7 @@ Port             Dir  Type            Description
 ``i_grp``        in   ``grp_rec_t``   H, sigma squared and the job sideband
 ``o_qr_valid``   out  logic           A decomposition is offered to tbr_rot
 ``i_qr_ready``   in   logic           tbr_rot takes the decomposition
-``o_qr``         out  ``qr_rec_t``    R, G, permutation and rank flags
+``o_qr``         out  ``qr_rec_t``    R, G, group shift, permutation and rank flags
 ``i_re_valid``   in   logic           An RE is offered by tbr_irc (tbr_rot)
 ``o_re_ready``   out  logic           tbr_rot takes the RE
 ``i_re``         in   ``re_rec_t``    Received samples of one RE
@@ -375,29 +375,17 @@ G format
 
 G is stored in block-floating form. The mantissa ``g[k][r]`` approximates
 2^(29-e) times the true entry of Q1^H / sigma, and is below 2^14 in magnitude.
-The group shift e (0 to 13) is carried in the least significant bits of four
-entries that every job uses:
-
-==================  =========
-Bit                 Holds
-==================  =========
-``g[0][0].re[0]``   e bit 0
-``g[0][0].im[0]``   e bit 1
-``g[0][1].re[0]``   e bit 2
-``g[0][1].im[0]``   e bit 3
-==================  =========
-
-These four bits replace the mantissa LSB, and tbr_rot reads these four
-mantissas with bit 0 cleared.
+Every mantissa keeps all of its bits. The group shift e (0 to 13) travels in
+a field of its own, ``shift`` (4 bits), beside G in ``qr_rec_t``.
 
 Rotation
 --------
 
 For a non-erased RE with received samples y[r] (s16, complex) and its group's
-record, with G' the mantissas with the four shift bits cleared:
+record:
 
-* ``acc_re[k] = sum over r < MR of (G'_re[k][r] * y_re[r] - G'_im[k][r] * y_im[r])``
-* ``acc_im[k] = sum over r < MR of (G'_re[k][r] * y_im[r] + G'_im[k][r] * y_re[r])``
+* ``acc_re[k] = sum over r < MR of (G_re[k][r] * y_re[r] - G_im[k][r] * y_im[r])``
+* ``acc_im[k] = sum over r < MR of (G_re[k][r] * y_im[r] + G_im[k][r] * y_re[r])``
 * ``y_hat[k] = sat16(rnd(acc, 23 - e))`` for the real and imaginary parts.
 
 The sums are exact (they fit in 34 bits). Because G is zero beyond the job's

@@ -26,7 +26,7 @@ Port             Dir  Type            Description
 ``i_grp``        in   ``grp_rec_t``   H, sigma squared and the job sideband
 ``o_qr_valid``   out  logic           A decomposition is offered to tbr_rot
 ``i_qr_ready``   in   logic           tbr_rot takes the decomposition
-``o_qr``         out  ``qr_rec_t``    R, G, group shift, permutation and rank flags
+``o_qr``         out  ``qr_rec_t``    R, G, shift e, permutation and rank flags
 ``i_re_valid``   in   logic           An RE is offered by tbr_irc (tbr_rot)
 ``o_re_ready``   out  logic           tbr_rot takes the RE
 ``i_re``         in   ``re_rec_t``    Received samples of one RE

@@ -61,6 +61,8 @@ module tbr_rot
   // ISSUE
   logic      [              PASS_W-1:0]             pass_r;
   logic                                             issue;
+  logic                                             issue_ready;  // head RE and its group are there
+  logic                                             credit_free;
   logic                                             issue_last;
   logic                                             need_group;
   logic      [ $clog2(LAT_DEPTH+1)-1:0]             inflight_r;
@@ -163,11 +165,13 @@ module tbr_rot
 
   // ISSUE
   // A non-erased RE takes PASSES cycles of the multiplier array, an erased one
-  // takes one. The first pass of an RE with grp_first takes the next group.
+  // takes one. Only its first pass waits for its group and a credit, and with
+  // grp_first that pass takes the next group.
   assign need_group = !head.pos.erased && (pass_r == '0) && head.pos.grp_first;
-  assign issue      = head_valid && (pass_r != '0 ||
-                      (32'(inflight_r) + 32'(lat_count) < LAT_DEPTH &&
-                       (head.pos.erased || (need_group ? next_valid_r : cur_valid_r))));
+  assign issue_ready = head_valid &&
+                       (pass_r != '0 || head.pos.erased || (need_group ? next_valid_r : cur_valid_r));
+  assign credit_free = 32'(inflight_r) + 32'(lat_count) < LAT_DEPTH;
+  assign issue = issue_ready && (pass_r != '0 || credit_free);
   assign issue_last = head.pos.erased || (pass_r == PASS_W'(PASSES - 1));
   assign take = issue && need_group;
   assign head_ready = issue && issue_last;
@@ -355,9 +359,7 @@ module tbr_rot
   // An output that takes every record holds at most one, and the credits must
   // then let an RE issue every cycle that its head and group are ready.
   a_issue_rate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid && lat_count <= 1 &&
-      (pass_r != '0 || head.pos.erased || (need_group ? next_valid_r : cur_valid_r)) |-> issue);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_ready && lat_count <= 1 |-> issue);
 `endif
 
 endmodule

@@ -448,6 +448,11 @@ tbr_qr
   computes the rank flags in five more stages: the squares of the R entries,
   three adder levels for the column energies, and the log estimates. The
   record is then written into the output buffer.
+* The output stage reads the group's sideband two cycles before its record
+  is complete and holds it in a register of its own. The rank flags and the
+  record are therefore formed from registers only, and every path through
+  ``tbr_qr_out`` passes a register of the stage, so that it can be laid out
+  alone with port delays on both sides.
 * The output buffer is a 64-entry ``tbr_ram_1r1w`` addressed by the group's
   sequence number, with a one-record output register. Only the entries of
   the record that can be nonzero are stored (the upper triangle of R).

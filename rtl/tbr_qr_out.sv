@@ -89,6 +89,11 @@ module tbr_qr_out
   energy_t    [MAX_LAYERS-1:0]                  sum_diag_r;
   log_t       [MAX_LAYERS-1:0]                  diag_log_r;
   log_t       [MAX_LAYERS-1:0]                  col_log_r;
+
+  // SIDEBAND
+  qr_side_t                                     side_rec_r;
+
+  // RANK FLAGS
   fixed_t                                       out_fix;
   logic       [MAX_LAYERS-1:0]                  strict;
   logic       [MAX_LAYERS-1:0]                  loose;
@@ -286,6 +291,14 @@ module tbr_qr_out
     end
   end
 
+  // SIDEBAND
+  // The side record is read a cycle ahead of the last rank stage and held here,
+  // so that no path runs from a port of this stage to another and the latency
+  // stays the same.
+  always_ff @(posedge i_clk) begin
+    side_rec_r <= i_side;
+  end
+
   // RANK FLAGS
   assign out_fix = rank_fix_r[RANK_DEPTH-1];
 
@@ -294,9 +307,9 @@ module tbr_qr_out
     logic [        6:0] threshold;
     logic [        6:0] offset;
     int                 count;
-    layers    = i_side.job.desc.layers;
-    threshold = qam_rth(i_side.job.desc.qam);
-    offset    = qam_lth(i_side.job.desc.qam);
+    layers    = side_rec_r.job.desc.layers;
+    threshold = qam_rth(side_rec_r.job.desc.qam);
+    offset    = qam_lth(side_rec_r.job.desc.qam);
     count     = 0;
     for (int row = 0; row < MAX_LAYERS; row++) begin
       strict[row] = $signed(out_fix.diag[row]) < $signed({9'd0, threshold});
@@ -312,11 +325,11 @@ module tbr_qr_out
   always_comb begin
     logic [LAYER_W-1:0] layers;
     logic [   RX_W-1:0] rx_count;
-    layers        = i_side.job.desc.layers;
-    rx_count      = i_side.job.desc.rx;
+    layers        = side_rec_r.job.desc.layers;
+    rx_count      = side_rec_r.job.desc.rx;
     o_qr          = '0;
-    o_qr.job      = i_side.job;
-    o_qr.group_id = i_side.group_id;
+    o_qr.job      = side_rec_r.job;
+    o_qr.group_id = side_rec_r.group_id;
     o_qr.perm     = out_fix.perm;
     o_qr.rank     = rank;
     for (int row = 0; row < MAX_LAYERS; row++) begin
@@ -334,14 +347,14 @@ module tbr_qr_out
         end
       end
     end
-    o_qr.g[0][0].re[0] = i_side.shift[0];
-    o_qr.g[0][0].im[0] = i_side.shift[1];
-    o_qr.g[0][1].re[0] = i_side.shift[2];
-    o_qr.g[0][1].im[0] = i_side.shift[3];
+    o_qr.g[0][0].re[0] = side_rec_r.shift[0];
+    o_qr.g[0][0].im[0] = side_rec_r.shift[1];
+    o_qr.g[0][1].re[0] = side_rec_r.shift[2];
+    o_qr.g[0][1].im[0] = side_rec_r.shift[3];
   end
 
   assign o_valid     = rank_valid_r[RANK_DEPTH-1];
-  assign o_side_read = rank_valid_r[RANK_DEPTH-2];
+  assign o_side_read = rank_valid_r[RANK_DEPTH-3];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

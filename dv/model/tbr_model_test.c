@@ -302,7 +302,7 @@ static void test_pack(int small)
   } widths[] = {
     {TBR_REC_GRP, "grp_rec_t", job + 4 + 4 * b.max_layers * 32 + 4 * 32 + 6 * 64 + 32},
     {TBR_REC_RE, "re_rec_t", job + pos + 4 * 32},
-    {TBR_REC_QR, "qr_rec_t", job + 4 + lattice + b.max_layers * 4 * 32 + perm_rank},
+    {TBR_REC_QR, "qr_rec_t", job + 4 + lattice + b.max_layers * 4 * 32 + 4 + perm_rank},
     {TBR_REC_LAT, "lat_rec_t", job + pos + b.max_layers * 32 + lattice + perm_rank},
     {TBR_REC_TAG, "re_tag_t", tag},
     {TBR_REC_SEARCH, "search_t", tag + 7 + b.max_layers * 32 + lattice},
@@ -325,6 +325,24 @@ static void test_pack(int small)
   tbr_pack_tag(&b, &t, words);
   check(((words[(tag - 1) / 32] >> ((tag - 1) % 32)) & 1) && (words[0] & 7) == 5,
         "re_tag_t field order (small=%d)", small);
+
+  /* the group shift sits right above perm and rank in qr_rec_t */
+  tbr_qr_rec q;
+  uint32_t qr_words[160];
+  int qr_width = tbr_pack_width(&b, TBR_REC_QR), others = 0;
+  memset(&q, 0, sizeof(q));
+  q.shift = 9;
+  tbr_pack_qr(&b, &q, qr_words);
+  for (int i = 0; i < (qr_width + 31) / 32; i++)
+    for (int bit = 0; bit < 32; bit++)
+      if (i * 32 + bit < perm_rank || i * 32 + bit >= perm_rank + 4)
+        others += qr_words[i] >> bit & 1;
+  int field = 0;
+  for (int bit = 3; bit >= 0; bit--)
+    field = field << 1 | (int)(qr_words[(perm_rank + bit) / 32] >> ((perm_rank + bit) % 32) & 1);
+  check(field == 9 && others == 0,
+        "qr_rec_t shift field at bit %d, read %d, %d stray bits (small=%d)", perm_rank, field,
+        others, small);
 }
 
 /* FLOATING-POINT REFERENCES */
@@ -370,7 +388,7 @@ static void test_qr(int small)
   tbr_build_init(&b, small);
   const int qams[5] = {2, 4, 6, 8, 10};
   double worst_r = 0, worst_g = 0, worst_y = 0;
-  int sorted_ok = 1, checked = 0;
+  int sorted_ok = 1, checked = 0, lsb_match = 0;
 
   for (int trial = 0; trial < 400; trial++) {
     tbr_grp g;
@@ -399,6 +417,10 @@ static void test_qr(int small)
     double t = floor(16384.0 / sqrt((double)(((uint64_t)s2 << 2 * e) >> 24) + 0.5) * 16.0 + 0.5);
     double sigma = pow(2.0, 30 - e) / t;
     double c_m = cm_of_qam[g.job.desc.qam] / 65536.0;
+    check(out.shift == e, "group shift %d, expected %d, trial %d", out.shift, e, trial);
+    int lsbs = (out.g_re[0][0] & 1) | (out.g_im[0][0] & 1) << 1 | (out.g_re[0][1] & 1) << 2 |
+               (out.g_im[0][1] & 1) << 3;
+    lsb_match += lsbs == e;
 
     double complex r[4][4], q[8][4];
     float_qr(&g, out.perm, sigma, c_m, L, X, r, q);
@@ -443,8 +465,8 @@ static void test_qr(int small)
       double g_scale = pow(2.0, 29 - e) / sigma;
       for (int x = 0; x < X; x++) {
         double complex want = conj(q[x][k]) * g_scale;
-        double err_re = fabs((out.g_re[k][x] & ~((k == 0 && x < 2) ? 1 : 0)) - creal(want));
-        double err_im = fabs((out.g_im[k][x] & ~((k == 0 && x < 2) ? 1 : 0)) - cimag(want));
+        double err_re = fabs(out.g_re[k][x] - creal(want));
+        double err_im = fabs(out.g_im[k][x] - cimag(want));
         double allowed_g = 4.0 + 0.004 * sqrt(row_norm) * g_scale;
         if (precise)
           worst_g = fmax(worst_g, fmax(err_re, err_im) / allowed_g);
@@ -481,10 +503,75 @@ static void test_qr(int small)
   printf("qr small=%d: worst error over tolerance R %.2f, G %.2f, y-hat %.2f (%d precise groups)\n",
          small, worst_r, worst_g, worst_y, checked);
   check(checked >= 100, "enough precise groups (small=%d)", small);
+  /* whole mantissas match the bits of e by chance only, about 1 in 16 */
+  check(lsb_match < 100, "G LSBs equal to the shift in %d of 400 groups (small=%d)", lsb_match,
+        small);
   check(sorted_ok, "sorted pivot order (small=%d)", small);
   check(worst_r <= 1.0, "R within 3 LSB + 0.4%% of float (small=%d)", small);
   check(worst_g <= 1.0, "G within 4 LSB + 0.4%% of the row norm (small=%d)", small);
   check(worst_y <= 1.0, "y-hat within 3 LSB + 0.4%% of the input norm (small=%d)", small);
+}
+
+/* ROTATION of hand-made records, worked out from the rotation formula. Most
+ * mantissas are odd, so taking e from mantissa bits, or clearing any of them,
+ * changes the result. */
+static void test_rotation(int small)
+{
+  tbr_build b;
+  tbr_build_init(&b, small);
+  static const struct {
+    int k, r, shift;
+    int32_t g_re, g_im, y_re, y_im;
+    int32_t want_re, want_im;
+  } cases[] = {
+    {0, 0, 13, 3, 0, 1024, 0, 3, 0},                     /* 3072 / 2^10 */
+    {0, 1, 13, 3, 5, 1000, -700, 6, 3},                  /* 6500 and 2900 over 2^10 */
+    {0, 0, 13, -1, 1, 512, 0, 0, 1},                     /* -512 rounds up to 0, 512 to 1 */
+    {0, 0, 13, -1, 1, 513, 0, -1, 1},                    /* -513 and 513 */
+    {0, 1, 13, 16383, -16381, 32767, 32767, 32767, 64},  /* real part saturates */
+    {1, 1, 0, 16383, 1, 32767, 0, 64, 0},                /* 536821761 / 2^23 */
+    {1, 0, 7, -9000, 7000, -32768, 32767, 1000, -8000},  /* over 2^16 */
+    {0, 0, 1, 16383, 16383, -32768, -32768, 0, -256},    /* over 2^22 */
+  };
+  for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    if (cases[i].k >= b.max_layers)
+      continue;
+    tbr_qr_rec qr;
+    tbr_re re;
+    tbr_lat_re lat;
+    memset(&qr, 0, sizeof(qr));
+    memset(&re, 0, sizeof(re));
+    qr.shift = cases[i].shift;
+    qr.g_re[cases[i].k][cases[i].r] = cases[i].g_re;
+    qr.g_im[cases[i].k][cases[i].r] = cases[i].g_im;
+    re.y_re[cases[i].r] = cases[i].y_re;
+    re.y_im[cases[i].r] = cases[i].y_im;
+    tbr_rot_re(&b, &qr, &re, &lat);
+    int others = 0;
+    for (int k = 0; k < b.max_layers; k++)
+      if (k != cases[i].k)
+        others += lat.y_hat_re[k] != 0 || lat.y_hat_im[k] != 0;
+    check(lat.y_hat_re[cases[i].k] == cases[i].want_re &&
+              lat.y_hat_im[cases[i].k] == cases[i].want_im && !others,
+          "rotation case %d: y-hat (%d, %d), expected (%d, %d) (small=%d)", (int)i,
+          lat.y_hat_re[cases[i].k], lat.y_hat_im[cases[i].k], cases[i].want_re,
+          cases[i].want_im, small);
+  }
+
+  /* two antennas summed before the rounding */
+  tbr_qr_rec qr;
+  tbr_re re;
+  tbr_lat_re lat;
+  memset(&qr, 0, sizeof(qr));
+  memset(&re, 0, sizeof(re));
+  qr.shift = 12;
+  qr.g_re[0][0] = 1;
+  qr.g_re[0][3] = 1;
+  re.y_re[0] = 1023;
+  re.y_re[3] = 1;
+  tbr_rot_re(&b, &qr, &re, &lat);
+  check(lat.y_hat_re[0] == 1, "rotation sums before rounding, y-hat %d (small=%d)", lat.y_hat_re[0],
+        small);
 }
 
 /* Rank flag: a repeated column makes the second layer rank deficient. */
@@ -1347,6 +1434,7 @@ int main(void)
     test_registers(small);
     test_pack(small);
     test_qr(small);
+    test_rotation(small);
     test_clean(small);
     test_framing(small);
     test_random(small, 0);

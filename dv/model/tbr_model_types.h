@@ -137,6 +137,7 @@ typedef struct {
   int32_t r_off_im[TBR_MAX_LAYERS_ANY][TBR_MAX_LAYERS_ANY];
   int32_t g_re[TBR_MAX_LAYERS_ANY][TBR_MAX_RX];             /* g[k][rx] */
   int32_t g_im[TBR_MAX_LAYERS_ANY][TBR_MAX_RX];
+  int shift;                                                 /* group shift e of G */
   int perm[TBR_MAX_LAYERS_ANY];
   int rank[TBR_MAX_LAYERS_ANY];
 } tbr_qr_rec;

@@ -203,6 +203,7 @@ static void w_qr(const tbr_build *b, cursor *t, tbr_qr_rec *q)
   for (int k = layers - 1; k >= 0; k--)
     for (int r = TBR_MAX_RX - 1; r >= 0; r--)
       w_cplx(t, 16, &q->g_re[k][r], &q->g_im[k][r]);
+  f_int(t, 4, 0, &q->shift);
   w_perm_rank(b, t, q->perm, q->rank);
 }
 

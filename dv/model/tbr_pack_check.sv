@@ -165,9 +165,7 @@ module tbr_pack_check;
     tbr_dpi_qr(SMALL, grp, qr_out);
     if (qr_out.job != grp.job || qr_out.group_id != grp.group_id) model_error(6);
     if (qr_out.r_diag[0] < 19 || qr_out.r_diag[0] > 22 || qr_out.rank != 1) model_error(7);
-    if ({qr_out.g[0][1].im[0], qr_out.g[0][1].re[0], qr_out.g[0][0].im[0], qr_out.g[0][0].re[0]}
-        != 4'd13)
-      model_error(8);
+    if (qr_out.shift != 4'd13) model_error(8);
     for (int k = 0; k < MAX_LAYERS; k++) begin
       if (int'(qr_out.perm[k]) != k || (k > 0 && qr_out.r_diag[k] != 0)) model_error(9);
       for (int j = 0; j < MAX_LAYERS; j++) if (qr_out.r_off[k][j] != '0) model_error(10);
@@ -244,6 +242,7 @@ module tbr_pack_check;
       tbr_pack_probe(29, longint'(qr.rank[0]));
       tbr_pack_probe(30, longint'(qr.rank[MAX_LAYERS-1]));
       tbr_pack_probe(31, longint'(qr.job.desc.symbol));
+      tbr_pack_probe(32, longint'(qr.shift));
 
       tbr_pack_make_search(SMALL, search);
       tbr_pack_probe(40, longint'(search.tag.carrier));

@@ -89,6 +89,7 @@ static int64_t expected(int field, int *width)
   case 29: *width = 1; return qr.rank[0];
   case 30: *width = 1; return qr.rank[ml - 1];
   case 31: *width = 4; return qr.job.desc.symbol;
+  case 32: *width = 4; return qr.shift;
   case 40: *width = 1; return search.tag.carrier;
   case 41: *width = 7; return search.tag.slot;
   case 42: *width = 1; return search.tag.rank[0];

@@ -293,13 +293,8 @@ void tbr_qr_group(const tbr_build *b, const tbr_grp *in, tbr_qr_rec *out)
       out->g_im[k][r] = (int32_t)fix(sv_im[ML + r][k], k);
     }
   }
+  out->shift = e;
   rank_flags(out, L, &q);
-
-  /* group shift in four mantissa LSBs */
-  out->g_re[0][0] = (out->g_re[0][0] & ~1) | (e & 1);
-  out->g_im[0][0] = (out->g_im[0][0] & ~1) | ((e >> 1) & 1);
-  out->g_re[0][1] = (out->g_re[0][1] & ~1) | ((e >> 2) & 1);
-  out->g_im[0][1] = (out->g_im[0][1] & ~1) | ((e >> 3) & 1);
 }
 
 /* ROTATION */
@@ -311,21 +306,12 @@ void tbr_rot_re(const tbr_build *b, const tbr_qr_rec *qr, const tbr_re *in, tbr_
   if (in->pos.erased)
     return;
 
-  int32_t g_re[TBR_MAX_LAYERS_ANY][TBR_MAX_RX], g_im[TBR_MAX_LAYERS_ANY][TBR_MAX_RX];
-  memcpy(g_re, qr->g_re, sizeof(g_re));
-  memcpy(g_im, qr->g_im, sizeof(g_im));
-  int e = (g_re[0][0] & 1) | ((g_im[0][0] & 1) << 1) | ((g_re[0][1] & 1) << 2) |
-          ((g_im[0][1] & 1) << 3);
-  g_re[0][0] &= ~1;
-  g_im[0][0] &= ~1;
-  g_re[0][1] &= ~1;
-  g_im[0][1] &= ~1;
-
+  const int e = qr->shift;
   for (int k = 0; k < b->max_layers; k++) {
     int64_t acc_re = 0, acc_im = 0;
     for (int r = 0; r < TBR_MAX_RX; r++) {
-      acc_re += (int64_t)g_re[k][r] * in->y_re[r] - (int64_t)g_im[k][r] * in->y_im[r];
-      acc_im += (int64_t)g_re[k][r] * in->y_im[r] + (int64_t)g_im[k][r] * in->y_re[r];
+      acc_re += (int64_t)qr->g_re[k][r] * in->y_re[r] - (int64_t)qr->g_im[k][r] * in->y_im[r];
+      acc_im += (int64_t)qr->g_re[k][r] * in->y_im[r] + (int64_t)qr->g_im[k][r] * in->y_re[r];
     }
     out->y_hat_re[k] = (int32_t)sat16(rnd(acc_re, 23 - e));
     out->y_hat_im[k] = (int32_t)sat16(rnd(acc_im, 23 - e));

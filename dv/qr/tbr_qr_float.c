@@ -186,8 +186,6 @@ static int float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
 
   /* design outputs as complex numbers: R in Q9.6 LSBs, G as sigma times G */
   double complex ro[4][4], go[4][4];
-  int shift = (out.g_re[0][0] & 1) | (out.g_im[0][0] & 1) << 1 | (out.g_re[0][1] & 1) << 2 |
-              (out.g_im[0][1] & 1) << 3;
   int saturated = 0;
   double ro_max = 0.0;
   memset(ro, 0, sizeof(ro));
@@ -202,14 +200,8 @@ static int float_check(int small, const svBitVecVal *grp, const svBitVecVal *qr,
       if (cabs(ro[k][j]) > ro_max)
         ro_max = cabs(ro[k][j]);
     }
-    for (int x = 0; x < X; x++) {
-      int32_t gre = out.g_re[k][x], gim = out.g_im[k][x];
-      if (k == 0 && x < 2) {
-        gre &= ~1;
-        gim &= ~1;
-      }
-      go[k][x] = (gre + I * gim) * ldexp(1.0, shift - 29) * sigma;
-    }
+    for (int x = 0; x < X; x++)
+      go[k][x] = (out.g_re[k][x] + I * out.g_im[k][x]) * ldexp(1.0, out.shift - 29) * sigma;
   }
 
   /* forward check */

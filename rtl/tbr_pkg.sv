@@ -56,6 +56,7 @@ package tbr_pkg;
   localparam int SLOT_W = $clog2(REORDER_DEPTH);
   localparam int GROUP_ID_W = 4;
   localparam int EXP_W = 4;
+  localparam int G_SHIFT_W = 4;  // group shift e of G
   localparam int SIGMA2_W = 32;
   localparam int SAMPLE_W = 16;
   localparam int COV_W = 32;
@@ -183,6 +184,7 @@ package tbr_pkg;
     logic signed [MAX_LAYERS-1:0][LAT_W-1:0]    r_diag;  // r_kk, real
     cplx_lat_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r_off;   // r_off[k][j], used for j > k
     cplx_lat_t [MAX_LAYERS-1:0][MAX_RX-1:0]     g;       // g[k][rx], rows of the scaled Q1^H
+    logic [G_SHIFT_W-1:0]                       shift;   // group shift e of g
     logic [MAX_LAYERS-1:0][LAYER_IDX_W-1:0]     perm;    // perm[k]: original layer of position k
     logic [MAX_LAYERS-1:0]                      rank;    // r_kk below threshold, by position
   } qr_rec_t;

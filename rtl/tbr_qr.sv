@@ -23,6 +23,7 @@ module tbr_qr
     logic signed [MAX_LAYERS-1:0][LAT_W-1:0] r_diag;
     cplx_lat_t [PAIRS_UP-1:0]                r_up;
     cplx_lat_t [MAX_LAYERS-1:0][MAX_RX-1:0]  g;
+    logic [G_SHIFT_W-1:0]                    shift;
     logic [MAX_LAYERS-1:0][LAYER_IDX_W-1:0]  perm;
     logic [MAX_LAYERS-1:0]                   rank;
   } stored_rec_t;
@@ -34,6 +35,7 @@ module tbr_qr
     stored.group_id = rec.group_id;
     stored.r_diag   = rec.r_diag;
     stored.g        = rec.g;
+    stored.shift    = rec.shift;
     stored.perm     = rec.perm;
     stored.rank     = rec.rank;
     stored.r_up     = '0;
@@ -55,6 +57,7 @@ module tbr_qr
     rec.group_id = stored.group_id;
     rec.r_diag   = stored.r_diag;
     rec.g        = stored.g;
+    rec.shift    = stored.shift;
     rec.perm     = stored.perm;
     rec.rank     = stored.rank;
     index        = 0;

@@ -330,6 +330,7 @@ module tbr_qr_out
     o_qr          = '0;
     o_qr.job      = side_rec_r.job;
     o_qr.group_id = side_rec_r.group_id;
+    o_qr.shift    = side_rec_r.shift;
     o_qr.perm     = out_fix.perm;
     o_qr.rank     = rank;
     for (int row = 0; row < MAX_LAYERS; row++) begin
@@ -347,10 +348,6 @@ module tbr_qr_out
         end
       end
     end
-    o_qr.g[0][0].re[0] = side_rec_r.shift[0];
-    o_qr.g[0][0].im[0] = side_rec_r.shift[1];
-    o_qr.g[0][1].re[0] = side_rec_r.shift[2];
-    o_qr.g[0][1].im[0] = side_rec_r.shift[3];
   end
 
   assign o_valid     = rank_valid_r[RANK_DEPTH-1];

@@ -24,7 +24,6 @@ package tbr_qr_pkg;
   localparam int KEY_W = 34;  // key in its column's scale
   localparam int ALIGNED_KEY_W = 54;  // key in the common scale
   localparam int SQUARE_W = 30;
-  localparam int G_SHIFT_W = 4;  // group shift e of G
   localparam int GAIN_W = 15;
   localparam int T_W = 16;
   localparam int SIGMA2_FLOOR = 16;

@@ -189,9 +189,7 @@ module tbr_rot
     issue_ctl.erased = head.pos.erased;
     issue_ctl.last = issue_last;
     issue_ctl.pass = pass_r;
-    issue_ctl.shift = {
-      group.g[0][1].im[0], group.g[0][1].re[0], group.g[0][0].im[0], group.g[0][0].re[0]
-    };
+    issue_ctl.shift = group.shift;
     issue_ctl.rec.job = head.job;
     issue_ctl.rec.pos = head.pos;
     if (!head.pos.erased) begin
@@ -212,12 +210,6 @@ module tbr_rot
           issue_g[row][rx] = '0;
         end
       end
-    end
-    if (pass_r == '0) begin
-      issue_g[0][0].re[0] = 1'b0;
-      issue_g[0][0].im[0] = 1'b0;
-      issue_g[0][1].re[0] = 1'b0;
-      issue_g[0][1].im[0] = 1'b0;
     end
   end
 

@@ -6,7 +6,7 @@ module tbr_qr_out_gate_tb;
   // Sizes of the QR package
   localparam int META_W = 3 + 1 + 1 + LAYER_IDX_W + 4;  // col_meta_t
   localparam int TAG_W = META_W + 2 * SAMPLE_W * MAX_LAYERS;
-  localparam int SIDE_W = $bits(job_t) + GROUP_ID_W + 4;  // qr_side_t
+  localparam int SIDE_W = $bits(job_t) + GROUP_ID_W + G_SHIFT_W;  // qr_side_t
 
   logic                       clk;
   logic                       rst_n;

@@ -292,9 +292,9 @@ module tbr_qr_out
   end
 
   // SIDEBAND
-  // The side record is read a cycle ahead of the last rank stage and held here,
-  // so that no path runs from a port of this stage to another and the latency
-  // stays the same.
+  // The side record is read two cycles before the record leaves and held here,
+  // so that no path runs from one port of this stage to another. Reading it that
+  // early keeps the latency of tbr_qr.
   always_ff @(posedge i_clk) begin
     side_rec_r <= i_side;
   end

@@ -315,8 +315,8 @@ parts separately, removes it. The fields of the output record are:
 * ``r_diag[k] = fix(re of sv[perm[k]][k], k)`` for k < L, else 0.
 * ``r_off[k][j] = fix(sv[perm[j]][k], k)`` for k < j < L, else 0 (the
   diagonal and the lower triangle are zero).
-* ``g[k][r] = fix(sv[ML + r][k], k)`` for k < L and r < X, else 0, with the
-  group shift inserted as given below.
+* ``g[k][r] = fix(sv[ML + r][k], k)`` for k < L and r < X, else 0.
+* ``shift`` is the group shift e, as given under G format below.
 * ``perm[k]`` as chosen by the pivot rule.
 * ``rank[k]`` as given under Rank flags below.
 * ``job`` and ``group_id`` are copied from the input record.

@@ -3,8 +3,8 @@ Test plan
 
 We verify Tiburon-MIMO at three levels. The C model is checked against
 floating-point references and py3gpp, the hardest units run in benches of
-their own, and the top-level testbench compares every output beat and
-register read with the model. The verification note describes the benches
+their own, and the top-level testbench compares the output beats and
+register reads with the model. The verification note describes the benches
 and the rules of comparison. Random tests run on fixed seeds.
 
 The Covers columns below name what each test is there for:
@@ -23,7 +23,7 @@ The Covers columns below name what each test is there for:
 Unit benches and model checks
 -----------------------------
 
-Every target below runs in ``make test``, except ``make accuracy``.
+The targets below run in ``make test``, except ``make accuracy``.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +35,7 @@ Every target below runs in ``make test``, except ``make accuracy``.
    * - ``test-model``
      - The model's registers and collisions, stream sequences, framing
        errors, aborts, saturation and events, its QR, rank rule and
-       whitening against floating point, and the packing of every DPI
+       whitening against floating point, and the packing of each DPI
        record against tbr_pkg in both builds
      - DPI boundary
    * - ``test-back``
@@ -56,7 +56,7 @@ Every target below runs in ``make test``, except ``make accuracy``.
        groups at full rate, stalls on both sides with erased REs, rank-2,
        zero and maximum sigma squared, tiny, full-scale and mixed channels
        at every layer, antenna and QAM count, rank-flag rates, a reset in
-       mid-traffic and a full output buffer. Every decomposition and
+       mid-traffic and a full output buffer. Each decomposition and
        lattice RE is compared with the model bit for bit, and R and G with
        a float QR. The latency must be 309 cycles (161 small) with an empty
        output buffer and at most 320, groups must be taken every 8 cycles,
@@ -86,7 +86,7 @@ Every target below runs in ``make test``, except ``make accuracy``.
        that empty, random traffic under a stalling consumer, stale jobs
        loaded stale and made stale in flight, a reset with a job offered in
        the first cycle after it, and the expansion rate with work always
-       pending. Every result is compared with the model. It fails unless
+       pending. Each result is compared with the model. It fails unless
        cap hits, greedy completion, emptied lists, leaf stops, held passes
        and child ties were reached, and unless the engine expands in every
        cycle that a full result buffer does not hold while work waits
@@ -95,7 +95,7 @@ Every target below runs in ``make test``, except ``make accuracy``.
      - tbr_llr in both builds on directed results (ties, equal tie keys, a
        layer with no counter-hypothesis, identical leaves, saturated
        metrics, empty) and 6,000 random ones, with stale records, aborts
-       and erased REs in the bypass. Every LLR record and refund is
+       and erased REs in the bypass. Each LLR record and refund is
        compared with the model. Bursts from each requester and from all at
        once must take one record a cycle, and a waiting offer may see at
        most NUM_ENGINES other transfers
@@ -130,7 +130,7 @@ long run is marked as such.
      - Covers
    * - ``smoke``
      - both
-     - One symbol of one carrier, every beat against the model
+     - One symbol of one carrier, each beat against the model
      - I3
    * - ``random``
      - both, and long on large with ``+SEED=2`` and ``+SEED=3``
@@ -176,7 +176,7 @@ long run is marked as such.
      - S1
    * - ``header_tlast``
      - both
-     - A matched header with TLAST ends its symbol with every RE erased and
+     - A matched header with TLAST ends its symbol with all REs erased and
        one framing error, and an unmatched one is a dropped packet of one
        beat
      - Q1
@@ -206,12 +206,12 @@ long run is marked as such.
      - S1
    * - ``regs``
      - both
-     - Reset values, every address read, unaligned addresses, random writes
+     - Reset values, all addresses read, unaligned addresses, random writes
        with strobes read back against the model, IRQ enable and W1C
      - reset
    * - ``reject_codes``
      - both
-     - Every reject code and the priority of the rules
+     - Each reject code and the priority of the rules
      - rejects
    * - ``queue_full``
      - both
@@ -246,7 +246,7 @@ long run is marked as such.
    * - ``cnt_clear_carrier``
      - both
      - As ``cnt_clear`` for ``CNT_FRAMING``, ``CNT_SAT`` and ``CNT_CAP`` of
-       every carrier and their causes, on a header with no descriptor, a
+       each carrier and their causes, on a header with no descriptor, a
        saturated RE and a noise RE at cap 1
      - collision
    * - ``cnt_clear_rank``
@@ -302,7 +302,7 @@ long run is marked as such.
      - collision
    * - ``abort_header``
      - both
-     - As ``push_header`` with an ``ABORT`` write, for every pair of aborted
+     - As ``push_header`` with an ``ABORT`` write, for each pair of aborted
        and header carrier. A header of the aborted carrier up to the
        completion cycle gives no output and no framing error, a later one
        one framing error, and a header of the other carrier its packet
@@ -337,7 +337,7 @@ long run is marked as such.
      - R8, Q4, reset
    * - ``reset_state``
      - both
-     - A reset with every register away from its reset value and every
+     - A reset with all registers away from their reset values and each
        queue, packet, abort and PUSH in progress. In the first cycle after
        it a header is accepted and a PUSH starts, which is rejected with
        code 3, and nothing of the old jobs leaves
@@ -361,7 +361,7 @@ long run is marked as such.
      - C1 to C4, R3, R6
    * - ``result_select``
      - both, and ``+SEED=2`` on large
-     - Erased REs fill every reorder slot while the sink is held, so noise
+     - Erased REs fill all reorder slots while the sink is held, so noise
        REs at cap 64 and cap 1 queue and then finish together. Fails unless
        half the engines offer a result in one cycle, the bypass meets an
        engine result and a record waits at tbr_llr
@@ -499,8 +499,8 @@ Corner cases
 Invariants
 ----------
 
-The invariants are concurrent assertions in the RTL, so every bench that
-instantiates the unit checks them in every cycle.
+The invariants are concurrent assertions in the RTL, so each bench that
+instantiates the unit checks them in each cycle.
 
 .. list-table::
    :header-rows: 1
@@ -620,4 +620,4 @@ A test that fails stays in the list. Its run is named in
 reason, one a line, and a failing unit target is named there by its make
 target. ``make test`` and ``make test-long`` still run it and report it as
 known without failing. The README's Known issues list holds these together
-with every missed target and every feature not yet built.
+with the missed targets and the features not yet built.

@@ -18,8 +18,8 @@ per simulation (``+TEST=name``, ``+SEED=n``). It contains:
 - an APB4 driver, which draws PPROT at random,
 - an AXI4-Stream source, paced at a set RE rate or offered at a random rate,
 - a sink that stalls at a random rate, in periodic stretches or on hold,
-- a monitor that passes every completed access and accepted beat to the
-  model and compares every output beat,
+- a monitor that passes each completed access and accepted beat to the
+  model and compares the output beats,
 - the cover points of ``dv/coverage/tbr_cover.sv``, bound into tbr_top and
   its units, and a checker of the result selection bound into tbr_llr
   (``tbr_llr_watch``).
@@ -46,7 +46,7 @@ Packing    ``test-model``       ``tbr_pack_check.sv``   tbr_pkg
 The unit notes of tbr_qr, tbr_irc and tbr_llr describe the floating-point
 checks of their benches in their Verification sections.
 
-Every Verilator build has assertions on. The top-level, QR, whitening, LLR
+All Verilator builds have assertions on. The top-level, QR, whitening, LLR
 and SVA benches are built with ``--x-assign unique --x-initial unique`` and
 run with ``+verilator+rand+reset+2``, so no register starts from a known
 value. ``make test-srch`` runs the engine bench without
@@ -94,8 +94,8 @@ bits 31 to 0, and the first field of a struct is the most significant.
 ``dv/model/tbr_pack.c`` packs and unpacks the group, RE, QR, lattice RE, tag,
 search, result and LLR records, so a change of a record in tbr_pkg must be
 made there too. ``make test-model`` catches a mismatch in both builds. It
-compares every field and width of each record with tbr_pkg, and it forces
-the generated DPI header into every C file, so a C signature that differs
+compares the fields and width of each record with tbr_pkg, and it forces
+the generated DPI header into each C file, so a C signature that differs
 from its import does not compile.
 
 Within one cycle the monitor calls the model in this order:
@@ -112,7 +112,7 @@ Within one cycle the monitor calls the model in this order:
 Rules of comparison
 -------------------
 
-The top-level monitor applies these rules in every test:
+The top-level monitor applies these rules in all tests:
 
 - Output beats are compared per carrier, in order. TKEEP, TLAST, TID and
   TUSER must be equal, and TDATA must be equal in the bytes whose TKEEP bit
@@ -126,23 +126,24 @@ The top-level monitor applies these rules in every test:
   open fails. Beats behind the marker compare as usual.
 - A beat offered under backpressure must stay unchanged until it is
   accepted (also ``a_out_stable``).
-- TREADY, PREADY, TVALID and ``o_irq`` must be low in every reset cycle
+- TREADY, PREADY, TVALID and ``o_irq`` must be low in each reset cycle
   after the first.
-- PSLVERR is compared on every access, and PREADY may stay low for at most
+- PSLVERR is compared on each access, and PREADY may stay low for at most
   16 cycles (``a_pready_bound``).
 - A read is compared under a mask. A plain read leaves out the fields whose
   timing the model cannot know, which are ``ABORT``, ``CNT_BLOCK``,
-  ``CNT_FRAMING``, ``CNT_SAT``, ``CNT_RANK``, ``CNT_CAP`` and every
-  ``IRQ_STATUS`` cause but the reject cause. Tests compare these in full
-  where their timing is settled.
+  ``CNT_FRAMING``, ``CNT_SAT``, ``CNT_RANK``, ``CNT_CAP`` and the
+  ``IRQ_STATUS`` causes other than the reject cause. Tests compare these in
+  full where their timing is settled.
 
-At the end of every test the bench drains the output and fails after 20,000
-cycles without a beat. Every expected beat must have left and no packet may
+At the end of a test the bench drains the output and fails after 20,000
+cycles without a beat. All expected beats must have left and no packet may
 be open. Writing the staging registers back must leave the counters alone.
-Every counter is then compared with the model in full, and ``CNT_SAT``,
+The counters are then compared with the model in full, and ``CNT_SAT``,
 ``CNT_RANK`` and ``CNT_CAP`` also with the per-RE flags of the REs that
 left, except on an aborted carrier. ``ABORT`` must read 0, and ``o_irq``
-must equal the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+must be high when, and only when, a set cause of ``IRQ_STATUS`` is enabled
+in ``IRQ_ENABLE``.
 
 The checker bound into tbr_llr compares the result selection with the model
 while the engines and tbr_disp drive it:
@@ -163,7 +164,7 @@ normally, prints ``TEST PASSED`` (the engine bench ``1 passed, 0 failed``)
 and has counted no error. A cycle watchdog stops a test that runs past its
 limit, and a test that runs past ``TEST_TIMEOUT`` (900 s) or
 ``LONG_TEST_TIMEOUT`` (3,600 s) fails as not finished. The unit benches
-compare every record they take with the model bit for bit.
+compare each record they take with the model bit for bit.
 
 Formal verification
 -------------------
@@ -207,7 +208,7 @@ Environment
 The assumptions are the guarantees of the neighbouring units, which these
 proofs do not check:
 
-- Every proof starts in reset, and reset can return in any cycle.
+- A proof starts in reset, and reset can return in any cycle.
 - APB4 follows the protocol. An access phase follows its setup phase, and
   the address and data stay stable until PREADY.
 - tbr_cmd is popped only while its head entry is valid.
@@ -219,14 +220,14 @@ proofs do not check:
   while one is held (tbr_disp_pool).
 - The children of one expansion arrive at tbr_list sorted, as
   tbr_srch_expand produces them. The RTL assertion ``a_e_sorted`` checks
-  this in every simulation.
+  this in all simulations.
 - An engine job is legal (layers, QAM order, list length and carrier within
   the build), its cap is at most the harness's ``CAP_LIMIT`` (6), and it is
   held until loaded. Each load carries its own load number in the
   subcarrier field, so tags are unique. Epochs change and the result
   consumer stalls at will.
 
-Two harnesses replace datapaths by stand-ins that allow every behaviour of
+Two harnesses replace datapaths by stand-ins that allow any behaviour of
 the real unit that the properties can see:
 
 - The engine proofs use ``tbr_fv_srch_expand.sv`` in place of
@@ -287,7 +288,7 @@ The properties are these:
 - tbr_cmd. ``a_cmd_order``, ``a_cmd_count``, ``a_cmd_depth`` and
   ``a_cmd_view``, an accepted push leaves once and in order, with at most 8
   entries. ``a_push_bound``, a PUSH completes within 16 cycles.
-  ``a_cnt_step``, ``a_cnt_hold`` and ``a_cnt_clear``, every counter adds its
+  ``a_cnt_step``, ``a_cnt_hold`` and ``a_cnt_clear``, each counter adds its
   events, saturates at 0xFFFF_FFFF, holds there, and a write clears it.
 - tbr_ing. ``a_ing_ready``, TREADY returns within 24 cycles.
   ``a_ing_pop_valid``, a descriptor is popped only when one is queued.
@@ -307,7 +308,7 @@ The properties are these:
 - tbr_srch_expand. ``a_expand_grows``, no child metric is below its
   parent's.
 - tbr_list. ``a_list_sorted``, A, B, E and the leaf list are sorted
-  (present records first, by metric and tie key) after every merge.
+  (present records first, by metric and tie key) after each merge.
   ``a_list_a_kept``, ``a_list_b_kept`` and ``a_list_leaf_kept``, a merge
   (6 + 2 into 6 and 8 + 4 into 8 in the small build, 10 + 2 into 10 in the
   large) loses only records at or past the last kept entry of a full list,
@@ -319,7 +320,7 @@ The properties are these:
   ``a_srch_result_once``, a result belongs to a loaded job and leaves once.
   The covers ``c_srch_predecided`` and ``c_srch_tracked`` reach a
   pre-decision from list A and the result of the tracked job.
-- tbr_disp with tbr_egr. ``a_flow_order`` and ``a_flow_once``, every RE
+- tbr_disp with tbr_egr. ``a_flow_order`` and ``a_flow_once``, each RE
   leaves the reorder buffer once and in dispatch order, per carrier.
   ``a_flow_slot``, no reorder slot is held twice. The large build adds
   aborts of either carrier. The covers ``c_flow_second`` and
@@ -334,7 +335,7 @@ List merges
 
 The list proofs run on the network as built, at both builds' list sizes and
 full record widths. Each merge is checked one loop later, at the stage 1
-registers of the same thread. Every record of the merge input or output is
+registers of the same thread. Each record of the merge input or output is
 watched in turn. It must appear in the new list no more often than it came
 in, and less often only when the list is full and the record sorts at or
 after the last kept entry. The keep proofs also show that a child's exact
@@ -348,20 +349,20 @@ sorted (``TBR_FV_ONE_PASS``), with the checker's history empty, and the
 merge that leaves stage 1 in cycle 0 is checked when its thread returns in
 cycle 4. A merge reads only its own thread's stage 1 registers and the
 inputs of the loop, and ``a_list_sorted`` holds in every reachable state, so
-one such pass covers every merge of every reachable state. These proofs are
+one such pass covers the merges of all reachable states. These proofs are
 therefore unbounded, although sby runs them as BMC.
 
 The leaf merge of the large build does not close as a whole, neither by
 k-induction nor as one pass, so it is proved by stage with ``a_list_sorted``
 as an assumption:
 
-- ``a_list_insert_kept``. The column insertion keeps every record it takes
-  in, except records at or past every record it keeps, and drops a record
+- ``a_list_insert_kept``. The column insertion keeps each record it takes
+  in, except records at or past all records it keeps, and drops a record
   only when it keeps a full list.
 - ``a_list_level2_kept``, ``a_list_level3_kept``. Each half-cleaner level
   only reorders its records.
 
-The registers between the stages copy every record or mark them all absent,
+The registers between the stages copy all records or mark them all absent,
 and mark them absent on a finish or a drop where the whole-merge checker
 stops watching. With the output sorted, its last entry is the greatest kept
 record, so the three stage properties give ``a_list_leaf_kept``. This last
@@ -372,13 +373,13 @@ keep proofs and the stage proofs.
 
 The A and B merge inputs are the whole list and its two new entries, less
 the selected head. The merge drops its least record after the last level,
-and that is the selected head only when the head sorts strictly before every
-other record of its merge. The checker therefore checks a pass of A or B
+and that is the selected head only when the head sorts strictly before all
+other records of its merge. The checker therefore checks a pass of A or B
 only when its head was strictly least. The search selects such a head in
 normal operation. In greedy completion it takes E1 whatever A holds, so the
 A merge drops its least record in place of E1, which is harmless because A
 is not read again in that mode. The SVA bench checks the engine for this,
-since outside greedy completion every head it selects must be strictly least
+since outside greedy completion each head it selects must be strictly least
 (``a_srch_head_least``).
 
 Bounded proofs
@@ -392,7 +393,7 @@ because their state does not yield to induction within the time limit:
   longer jobs through their first four loop passes. ``a_srch_bound`` is
   reached only by jobs short enough to exhaust their cap within the depth,
   while ``a_srch_predecision``, ``a_srch_fresh_start`` and the job
-  accounting are checked on every pass that fits.
+  accounting are checked on each pass that fits.
 - Dispatch and egress. The first RE leaves the reorder buffer in cycle 9
   (``flow_cover``). Only the large build has two carriers, so the isolation
   of one carrier from the other's abort is shown over its shorter window
@@ -467,7 +468,7 @@ which leaves most signals as one net. A merge never hides a difference. For
 M01 and M11, both reset values, the equivalence passes do not close at any
 depth, so they are waived with the reasons given in the table.
 
-``make mutants`` first builds an unmodified copy of every binary that a row
+``make mutants`` first builds an unmodified copy of each binary that a row
 needs, which fills the compiler cache. Verilator writes one C++ file per
 module part (``--output-groups 0``), so a one-line change alters one or two
 files and ccache serves the rest. The copies are built without coverage,
@@ -501,7 +502,7 @@ short tests again only when their data are missing, come from another test
 list, or are older than the RTL, the testbench or the cover points. It then
 builds the QR, engine and LLR benches with coverage, runs them with the
 seeds of their ``make test`` runs, merges all the data and reports each RTL
-file, the total and every cover point of the test plan. The long tests are
+file, the total and the cover points of the test plan. The long tests are
 not run with coverage.
 
 A line counts as hit when a block or branch body containing it ran, and a
@@ -512,7 +513,7 @@ either build or in a unit bench hits it. Toggle coverage is not collected.
 Lines are excluded only through ``dv/coverage/exclusions.txt``. An entry
 names the file, the exact text of the first line, the number of lines (or
 the ```ifndef`` block) and the reason. An entry whose line has moved or
-changed fails the target instead of hiding another line. Every exclusion
+changed fails the target instead of hiding another line. An exclusion
 must be a line that cannot be reached or cannot be measured, such as checker
 code, functions that run only at elaboration, arms that need 2^32 events or
 a configuration no build has, and early returns inside an ``if`` or case
@@ -535,7 +536,7 @@ Accuracy
 --------
 
 The accuracy targets are measured on the C model, which the RTL matches bit
-for bit, by ``make accuracy``, outside CI. Every vector is one RE with its
+for bit, by ``make accuracy``, outside CI. Each vector is one RE with its
 own channel (a group of one), taken through the model's whitening, QR,
 rotation, pool, search and LLR stages in order. The pool runs as for a full
 symbol of 3,276 REs at line rate, so each RE gets the cap that the pool would
@@ -635,15 +636,14 @@ Continuous integration
 top-level testbenches are built alongside lint, elab and formal, after the
 testbench's C library. The mutant stage starts once that library is built,
 because it builds its own unmodified copy without coverage. The test stage
-waits for both testbenches, and coverage waits for the test stage. Every
-stage runs even when another fails. The closing line counts the tests and
-adds one failure for every other stage that failed.
+waits for both testbenches, and coverage waits for the test stage. All
+stages run even when one fails. The closing line counts the tests and
+adds one failure for each other stage that failed.
 
 ``JOBS`` is the number of cores, capped at one per 3 GB of memory, and a
 stage uses up to ``JOBS`` processes, so on a small machine the stages share
 the cores instead of waiting for each other. ``make test`` runs the unit
-targets ``JOBS / 2`` at a time beside the top-level tests. A unit target
-listed as a known issue is reported as known and does not fail the stage.
+targets ``JOBS / 2`` at a time beside the top-level tests.
 
 CI time
 ~~~~~~~

@@ -162,7 +162,9 @@ PART_ARGS_tbr_qr_cordic := SYNTH_SLANG_ARGS="-G ROWS=6 -G LEVEL=3 -G ITER=1 -G I
 # Row 3 has the most products of the whitening rows
 PART_ARGS_tbr_irc_apply_row := SYNTH_SLANG_ARGS="-G ROW=3"
 # The group store (u_store) is the wider buffer, 868 bits by 32 in the small build
-PART_ARGS_tbr_irc_buffer := SYNTH_SLANG_ARGS="-G WIDTH=868 -G DEPTH=32"
+# Its 14 macros leave short rows between them, where CTS could not place a
+# dummy clock load at 40% utilization
+PART_ARGS_tbr_irc_buffer := SYNTH_SLANG_ARGS="-G WIDTH=868 -G DEPTH=32" CORE_UTILIZATION=25
 # The halves of a lane differ only in the sign of their third product, so the real half stands for both
 PART_ARGS_tbr_irc_lane_half := SYNTH_SLANG_ARGS="-G PART=0"
 PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt

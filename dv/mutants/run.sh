@@ -3,7 +3,8 @@
 #
 # The test of a row is one of:
 #   top:NAME[.BUILD][,NAME...]   top-level tests, small build where it has them
-#   bench:UNIT/BUILD[:ARGS]      one run of a unit bench (bench:qr/small:+seed=1)
+#   bench:UNIT/BUILD[:ARGS]      one run of a unit bench (bench:qr/small:+seed=1), where
+#                                formal/sva is the bench of the proofs' SVA twins
 #   suite:top-small              the small build's tests, until one fails
 #   equiv[:DEPTH]                an equivalence proof by dv/mutants/equiv.sh
 #   TARGET                       any make target (test-qr)
@@ -15,15 +16,22 @@ out=$build/mutants
 tests=dv/tests/cases/tests.txt
 known=dv/tests/cases/known_issues.txt
 
-# Every copy shares one compiler cache, which an unmodified copy fills first.
-# The copies are built without coverage, because line coverage triples
+# Every copy shares one compiler cache, which the first row of each binary
+# fills. The copies are built without coverage, because line coverage triples
 # Verilator's own time on the top level and no row reads coverage data.
 export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache} CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+# Verilator numbers its DFG temporaries across the whole design, so one changed
+# line renames them in the class header and every C++ file compiles again. The
+# copies are built without DFG, which keeps a rebuild to the files that the
+# mutant changes.
+verilator=${VERILATOR:-verilator}
 copy_make() {
   local start=$SECONDS status
-  make -C "$dir" --no-print-directory BUILD=build JOBS=1 COVERAGE=0 CC="ccache gcc" \
-    QR_CC="ccache gcc" IRC_CC="ccache gcc" QR_JOBS=1 IRC_JOBS=1 LLR_JOBS=1 "$@"
+  timeout 3600 make -C "$dir" --no-print-directory BUILD=build JOBS=1 COVERAGE=0 CC="ccache gcc" \
+    VERILATOR="$verilator -fno-dfg" QR_CC="ccache gcc" IRC_CC="ccache gcc" QR_JOBS=1 IRC_JOBS=1 \
+    LLR_JOBS=1 "$@"
   status=$?
   build_time=$((build_time + SECONDS - start))
   return $status
@@ -53,33 +61,72 @@ listed_known() {
   grep -q "^$1 " "$known" 2> /dev/null
 }
 
-run_top() {
-  local name=${1%%.*} bin
-  bin=$(top_build "$1")
-  listed_known "$name.$bin" && return 3
-  [ -x "$dir/build/tb/$bin/Vtbr_tb" ] || copy_make "tb-$bin" >> "$log" 2>&1 || return 2
-  timeout 1800 "$dir/build/tb/$bin/Vtbr_tb" +TEST="$name" +verilator+rand+reset+2 \
-    > "$dir/$name.$bin.log" 2>&1 &&
-    grep -q '^TEST PASSED' "$dir/$name.$bin.log"
+# A kill is a failed run whose log shows the failure: a check, an assertion or
+# the cycle watchdog. A wall-clock time-out or a run that stops without either
+# verdict decides nothing.
+verdict() {
+  local status=$1 run_log=$2
+  if [ "$status" -eq 124 ]; then
+    outcome=timeout
+  elif [ "$status" -eq 0 ] && grep -qE '^(TEST PASSED|1 passed, 0 failed)' "$run_log"; then
+    outcome=passed
+  elif grep -qE '^TEST FAILED|Assertion failed|%Fatal' "$run_log"; then
+    outcome=failed
+  else
+    outcome=unclear
+  fi
 }
 
-# bench:PATH[:ARGS] names the binary build/PATH/Vtbr_<unit>_tb
+run_top() {
+  local name=${1%%.*} bin status
+  bin=$(top_build "$1")
+  outcome=known
+  listed_known "$name.$bin" && return
+  outcome=build
+  [ -x "$dir/build/tb/$bin/Vtbr_tb" ] || copy_make "tb-$bin" >> "$log" 2>&1 || return
+  timeout 1800 "$dir/build/tb/$bin/Vtbr_tb" +TEST="$name" +verilator+rand+reset+2 \
+    > "$dir/$name.$bin.log" 2>&1
+  status=$?
+  verdict $status "$dir/$name.$bin.log"
+}
+
+# bench:PATH[:ARGS] names the binary build/PATH/Vtbr_<unit>_tb, Vtbr_fv_tb for formal/sva
 bench_binary() {
-  local path=${1#bench:}
+  local path=${1#bench:} unit
   path=${path%%:*}
-  echo "build/$path/Vtbr_${path%%/*}_tb"
+  unit=${path%%/*}
+  [ "$unit" = formal ] && unit=fv
+  echo "build/$path/Vtbr_${unit}_tb"
 }
 
 run_bench() {
-  local spec=${1#bench:} path args bin
+  local spec=${1#bench:} path args bin status
   path=${spec%%:*}
   args=
   [ "$path" = "$spec" ] || args=${spec#*:}
   bin=$(bench_binary "$1")
-  copy_make "$bin" >> "$log" 2>&1 || return 2
+  outcome=build
+  copy_make "$bin" >> "$log" 2>&1 || return
   # shellcheck disable=SC2086
-  timeout 1800 "$dir/$bin" +verilator+rand+reset+2 $args > "$dir/bench.log" 2>&1 &&
-    grep -qE '^(TEST PASSED|1 passed, 0 failed)' "$dir/bench.log"
+  timeout 1800 "$dir/$bin" +verilator+rand+reset+2 $args > "$dir/bench.log" 2>&1
+  status=$?
+  verdict $status "$dir/bench.log"
+}
+
+# The binary that a row builds first, whose C++ the other rows of that binary
+# find in the cache. A make target may build anything.
+row_binary() {
+  local test=$1 name
+  case $test in
+    equiv | equiv:*) echo - ;;
+    top:*)
+      name=${test#top:}
+      echo "tb-$(top_build "${name%%,*}")"
+      ;;
+    suite:top-small) echo tb-small ;;
+    bench:*) bench_binary "$test" ;;
+    *) echo '*' ;;
+  esac
 }
 
 # ONE MUTANT
@@ -113,30 +160,36 @@ if [ "${1:-}" = --one ]; then
       fi
       for name in $names; do
         run_top "$name"
-        case $? in
-          0) ;;
-          2) status=build && break ;;
-          3) ;;
-          *) status=killed catcher=top:$name && break ;;
+        case $outcome in
+          passed | known) ;;
+          failed) status=killed catcher=top:$name && break ;;
+          build) status=build && break ;;
+          timeout) status=timeout catcher=top:$name && break ;;
+          *) status=unclear catcher=top:$name && break ;;
         esac
       done
       ;;
     bench:*)
       run_bench "$test"
-      case $? in
-        0) ;;
-        2) status=build ;;
-        *) status=killed catcher=$test ;;
+      case $outcome in
+        passed) ;;
+        failed) status=killed catcher=$test ;;
+        build) status=build ;;
+        timeout) status=timeout catcher=$test ;;
+        *) status=unclear catcher=$test ;;
       esac
       ;;
     *)
-      # The target builds and runs in one step, so its time is not split
+      # The target builds and runs in one step, so its time is not split, and
+      # only a failure line of a test tells a kill from a build error.
       copy_make "$test" >> "$log" 2>&1
       result=$?
       build_time=-
       if [ $result -eq 0 ]; then
         status=survived
-      elif grep -qE 'TEST FAILED|Assertion failed|mismatch|FAIL|fatal' "$log"; then
+      elif [ $result -eq 124 ]; then
+        status=timeout catcher=$test
+      elif grep -qE '^TEST FAILED|Assertion failed|%Fatal' "$log"; then
         status=killed catcher=$test
       else
         status=build
@@ -156,46 +209,74 @@ if [ "${1:-}" = -j ]; then
   shift 2
 fi
 mkdir -p "$out"
+rm -f "$out"/*.result
 start=$(date +%s)
 # Tabs become a separator that read does not merge, because a row may leave a field empty
 grep -v '^#' dv/mutants/mutants.tsv | awk -F'\t' 'NR > 1' | tr '\t' '\037' |
   while IFS=$'\037' read -r id file line text class old new test waiver; do
     if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
-    printf '%s\037%s\037%s\037%s\037%s\037%s\037%s\n' "$id" "$file" "$line" "$text" "$old" "$new" "$test"
+    printf '%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\n' "$id" "$file" "$line" "$text" "$old" "$new" \
+      "$test" "$(row_binary "$test")"
   done > "$out/rows"
 
-# Unmodified copy
-# Its binaries are built once, so that every copy finds the C++ of the files
-# its mutant leaves alone in the compiler cache.
-targets=$(awk -F'\037' '{ print $7 }' "$out/rows" | while read -r test; do
-  case $test in
-    top:*) for name in ${test//,/ }; do echo "tb-$(top_build "${name#top:}")"; done ;;
-    suite:top-small) echo tb-small ;;
-    bench:*) bench_binary "$test" ;;
-    *) ;;
-  esac
-done | sort -u)
-dir=$out/base
-log=$dir/run.log
-build_time=0
-copy_tree
-if [ -n "$targets" ]; then
-  # shellcheck disable=SC2086
-  copy_make -k -j "$jobs" $targets > "$log" 2>&1 ||
-    echo "the unmodified copy did not build every binary, see $log"
-  echo "mutants: unmodified copy built in $build_time s"
-fi
-
-# The longest rows start first, so no core idles at the end: proofs, then
-# make targets, top-level tests and unit benches
+# ORDER
+# No unmodified copy is built. The first row of each binary goes first and
+# fills the cache, top-level binaries ahead of unit benches because they
+# build longest. Then come make targets, proofs, top-level rows and unit
+# bench rows, so the short rows end the stage and no core idles.
 awk -F'\037' '{
-  weight = 2
-  if ($7 ~ /^equiv/) weight = 0
-  else if ($7 ~ /^bench:/) weight = 3
-  else if ($7 !~ /^(top|suite):/) weight = 1
-  print weight "\037" $0
-}' "$out/rows" | sort -s -t $'\037' -k1,1n | cut -d $'\037' -f 2- | tr '\037\n' '\0\0' |
-  xargs -0 -n 7 -P "$jobs" bash dv/mutants/run.sh --one | sort > "$out/results.tsv"
+  if ($8 != "-" && $8 != "*" && !($8 in first)) { first[$8] = 1; rank = ($8 ~ /^tb-/) ? 0 : 1 }
+  else if ($8 == "*") rank = 2
+  else if ($8 == "-") rank = 3
+  else if ($8 ~ /^tb-/) rank = 4
+  else rank = 5
+  print rank "\037" $0
+}' "$out/rows" | sort -s -t $'\037' -k1,1n | cut -d $'\037' -f 2- > "$out/order"
+
+# SCHEDULE
+# A row starts once the first row of its binary has finished, and a make
+# target once every first row has. The first ready row in order takes a free job.
+declare -A binary_state priming
+mapfile -t pending < "$out/order"
+running=0
+while [ ${#pending[@]} -gt 0 ] || [ $running -gt 0 ]; do
+  waiting=()
+  for row in "${pending[@]}"; do
+    IFS=$'\037' read -r id file line text old new test binary <<< "$row"
+    ready=0
+    if [ $running -ge "$jobs" ]; then
+      ready=0
+    elif [ "$binary" = - ] || [ "${binary_state[$binary]:-}" = done ]; then
+      ready=1
+    elif [ "$binary" = '*' ]; then
+      ready=1
+      for other in $(cut -d $'\037' -f 8 "$out/order" | grep -vx -e - -e '\*' | sort -u); do
+        [ "${binary_state[$other]:-}" = done ] || ready=0
+      done
+    elif [ -z "${binary_state[$binary]:-}" ]; then
+      ready=2
+    fi
+    if [ $ready -eq 0 ]; then
+      waiting+=("$row")
+      continue
+    fi
+    bash dv/mutants/run.sh --one "$id" "$file" "$line" "$text" "$old" "$new" "$test" > "$out/$id.result" &
+    running=$((running + 1))
+    if [ $ready -eq 2 ]; then
+      binary_state[$binary]=building
+      priming[$!]=$binary
+    fi
+  done
+  pending=("${waiting[@]}")
+  if [ $running -gt 0 ]; then
+    wait -n -p finished
+    running=$((running - 1))
+    if [ -n "${priming[$finished]:-}" ]; then
+      binary_state[${priming[$finished]}]=done
+    fi
+  fi
+done
+cat "$out"/M*.result 2> /dev/null | sort > "$out/results.tsv"
 cat "$out/results.tsv"
 
 count() {
@@ -204,6 +285,7 @@ count() {
 killed=$(count killed)
 equivalent=$(count equivalent)
 lost=$(($(count build) + $(count gone)))
+undecided=$(($(count timeout) + $(count unclear)))
 waived=0
 unwaived=0
 for id in $(awk -F'\t' '$2 == "survived" { print $1 }' "$out/results.tsv"); do
@@ -217,6 +299,8 @@ for id in $(awk -F'\t' '$2 == "survived" { print $1 }' "$out/results.tsv"); do
   fi
 done
 [ "$lost" -eq 0 ] || echo "rows that did not build or lost their line leave the table, and new rows are drawn"
+[ "$undecided" -eq 0 ] || echo "a time-out or a run without a verdict is no kill, see the row's log in $out"
 echo "mutants: $killed killed, $equivalent proved equivalent, $unwaived survived, $waived waived," \
-  "$lost did not build or lost their line, $(($(date +%s) - start)) s"
-[ "$unwaived" -eq 0 ] && [ "$waived" -le 2 ] && [ "$lost" -eq 0 ] && [ "$killed" -gt 0 ]
+  "$lost did not build or lost their line, $undecided undecided, $(($(date +%s) - start)) s"
+[ "$unwaived" -eq 0 ] && [ "$waived" -le 2 ] && [ "$lost" -eq 0 ] && [ "$undecided" -eq 0 ] &&
+  [ "$killed" -gt 0 ] && [ "$(wc -l < "$out/results.tsv")" -eq "$(wc -l < "$out/rows")" ]

@@ -81,17 +81,21 @@ formal:
 	  else echo "ERROR   $$name (no result)"; status=1; fi; \
 	  grep -q '^PASS' $(BUILD)/formal/$$name.result 2>/dev/null || status=1; \
 	done; \
-	echo "formal: $$(( $$(date +%s) - start ))s with $(FORMAL_JOBS) jobs"; exit $$status
+	cpu=$$(cat $(BUILD)/formal/*.result 2>/dev/null | awk '{ sum += $$5 } END { print sum + 0 }'); \
+	echo "formal: $$(( $$(date +%s) - start ))s with $(FORMAL_JOBS) jobs, $$cpu CPU seconds"; exit $$status
 
 $(BUILD)/formal/%.result: FORCE
 	@t0=$$(date +%s); \
 	(ulimit -t $(FORMAL_TIMEOUT); TMPDIR=/tmp timeout $(FORMAL_WALL_LIMIT) $(SBY) -f -d $(BUILD)/formal/$* \
 	  dv/formal/$(call formal_field,$*,2).sby $(call formal_field,$*,3)) > $(BUILD)/formal/$*.log 2>&1; \
-	rc=$$?; result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -1); \
+	rc=$$?; times > $(BUILD)/formal/$*.times; \
+	cpu=$$(tail -1 $(BUILD)/formal/$*.times | tr 'ms' '  ' | \
+	  awk '{ printf "%d", $$1 * 60 + $$2 + $$3 * 60 + $$4 + 0.5 }'); rm -f $(BUILD)/formal/$*.times; \
+	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -1); \
 	[ -n "$$result" ] || result=ERROR; [ $$rc -eq 124 ] && result=TIMEOUT; \
 	[ $$rc -eq 0 ] || [ "$$result" != PASS ] || result=ERROR; \
-	printf '%-7s %-16s %4ss  (%s)\n' "$$result" "$*" "$$(( $$(date +%s) - t0 ))" \
-	  "$(BUILD)/formal/$*.log" > $@
+	printf '%-7s %-18s %5ss wall %5ss CPU  (%s)\n' "$$result" "$*" "$$(( $$(date +%s) - t0 ))" \
+	  "$$cpu" "$(BUILD)/formal/$*.log" > $@
 
 $(BUILD)/formal/sva/Vtbr_fv_tb: $(FORMAL_TB_SV) $(FORMAL_RTL)
 	@mkdir -p $(BUILD)/formal/sva

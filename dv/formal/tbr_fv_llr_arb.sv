@@ -11,7 +11,10 @@ module tbr_fv_llr_arb
     input logic [REQUESTERS-1:0] request,
     input logic [REQUESTERS-1:0] accept,
     input logic [REQUESTERS-1:0] grant,
-    input logic                  advance
+    input logic                  advance,
+    input logic [REQUESTERS-1:0] owner_r,
+    input logic [REQUESTERS-1:0] after_r,
+    input logic [     REQ_W-1:0] owner_index_r
 );
 
   logic [     REQ_W-1:0] pick_r;
@@ -23,6 +26,7 @@ module tbr_fv_llr_arb
   logic                  live_r;  // out of reset in the last cycle
   logic                  left_r;  // a request went untaken in the last cycle
   logic [REQUESTERS-1:0] granted_r;
+  logic [REQUESTERS-1:0] refused_r;  // requests left untaken in the last cycle
   logic                  due;
 
   // Never written, so the pick starts anywhere and stays there. Values past
@@ -59,11 +63,43 @@ module tbr_fv_llr_arb
     live_r    <= i_rst_n;
     left_r    <= (request & ~grant) != '0;
     granted_r <= grant;
+    refused_r <= i_rst_n ? (request & ~grant) : '0;
   end
 
   // A transfer is due after a request went untaken, and after a transfer
   // whose requester offers again.
   assign due = live_r && advance && (left_r || ((request & granted_r) != '0));
+
+  // INDUCTION STRENGTHENING
+  // The owner is one-hot with its index and the mask of requesters after it, or zero with
+  // the reset values. While the pick waits, every transfer of another and every advancing
+  // cycle moves the owner at least one place nearer the pick, so the counts plus the places
+  // still to go stay within the bounds. Before the first choice the owner is zero, and one
+  // more cycle is counted. A refused requester still offers, and a move goes to such a one.
+  localparam int SUM_W = REQ_W + 2;
+
+  logic [SUM_W-1:0] owner_index;
+  logic [SUM_W-1:0] to_pick;  // places from the owner to the pick
+  logic             owner_ok;
+  logic             count_ok;
+  logic             turn_ok;
+
+  assign owner_index = SUM_W'(owner_index_r);
+  assign to_pick = (owner_r == '0) ? SUM_W'(pick) :
+      ((pick >= owner_index_r) ? SUM_W'(pick) - owner_index :
+                                 SUM_W'(pick) + SUM_W'(REQUESTERS) - owner_index);
+  assign owner_ok = (owner_r == '0) ?
+      (after_r == '0 && owner_index_r == REQ_W'(NUM_ENGINES)) :
+      (int'(owner_index_r) < REQUESTERS && owner_r == (REQUESTERS'(1) << owner_index_r) &&
+       after_r == ~(owner_r | (owner_r - 1'b1)));
+  assign count_ok = dropped_r ?
+      (SUM_W'(passed_r) + to_pick <= SUM_W'(NUM_ENGINES) &&
+       SUM_W'(wait_r) + to_pick + SUM_W'(owner_r == '0) <=
+       SUM_W'(NUM_ENGINES + 1)) :
+      (passed_r == '0 && wait_r == '0);
+  assign turn_ok = !live_r || ((!left_r || (owner_r & refused_r) != '0) &&
+                               (granted_r == '0 || owner_r == granted_r ||
+                                (owner_r & refused_r) != '0));
 
   // ASSERTIONS
   // The progress bound is one above the fairness bound because the first
@@ -82,6 +118,12 @@ module tbr_fv_llr_arb
   assert property (@(posedge i_clk) !i_rst_n || (grant & ~request) == '0);
   a_llr_rate :
   assert property (@(posedge i_clk) !i_rst_n || !due || (grant != '0));
+  a_llr_owner :
+  assert property (@(posedge i_clk) !i_rst_n || owner_ok);
+  a_llr_count :
+  assert property (@(posedge i_clk) !i_rst_n || count_ok);
+  a_llr_turn :
+  assert property (@(posedge i_clk) !i_rst_n || turn_ok);
 `else
   m_hold :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) waiting |=> request[pick]);
@@ -98,6 +140,12 @@ module tbr_fv_llr_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~request) == '0);
   a_llr_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) due |-> grant != '0);
+  a_llr_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_ok);
+  a_llr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_ok);
+  a_llr_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_ok);
 `endif
 
 endmodule

@@ -3,10 +3,13 @@ small
 large
 
 [options]
+# Both builds at their own engine counts, because the fairness bound is NUM_ENGINES. The
+# strengthening assertions of the checker make the induction close at depth 2.
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_llr tbr_pkg.sv tbr_llr_pkg.sv tbr_fifo.sv tbr_llr_leaf.sv tbr_llr_bit.sv tbr_llr.sv tbr_fv_llr_arb.sv tbr_fv_llr.sv

@@ -4,6 +4,8 @@ large build_large bmc
 cover_small build_small cover
 
 [options]
+# The channel holds three REs (CHANNEL in the harness), the fewest at which an RE is
+# dispatched while another is in flight. The depths are the proof's bounds.
 bmc: mode bmc
 cover: mode cover
 small: depth 16
@@ -11,7 +13,8 @@ large: depth 12
 cover: depth 30
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 build_small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_flow tbr_pkg.sv tbr_fifo.sv tbr_ram_1r1w.sv tbr_disp_queue.sv tbr_disp_pool.sv tbr_disp.sv tbr_egr_lane.sv tbr_egr.sv tbr_fv_flow.sv

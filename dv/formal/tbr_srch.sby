@@ -4,6 +4,8 @@ large build_large bmc word_level
 cover_small build_small cover word_level
 
 [options]
+# Caps up to 6 (CAP_LIMIT in the harness) with the builds' own lists. The depths are the
+# proof's bounds.
 bmc: mode bmc
 cover: mode cover
 small: depth 20
@@ -12,7 +14,7 @@ cover: depth 40
 
 [engines]
 bit_level: abc bmc3
-word_level: smtbmc bitwuzla
+word_level: smtbmc yices
 
 [script]
 build_small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_srch tbr_pkg.sv tbr_srch_pkg.sv tbr_list_level.sv tbr_list.sv tbr_fv_srch_expand.sv tbr_srch.sv tbr_fv_srch.sv

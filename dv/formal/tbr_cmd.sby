@@ -3,8 +3,10 @@ small
 large
 
 [options]
+# Both builds at their own sizes (8-entry queues, 32-bit counters). The induction
+# closes at depth 15 and not at 14.
 mode prove
-depth 20
+depth 15
 
 [engines]
 smtbmc yices

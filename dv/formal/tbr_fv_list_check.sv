@@ -325,7 +325,10 @@ module tbr_fv_list_check
   logic insert_ok;
   logic level2_ok;
   logic level3_ok;
-  logic sorted_ok;
+  logic a_sorted_ok;
+  logic b_sorted_ok;
+  logic e_sorted_ok;
+  logic leaf_sorted_ok;
 
   assign a_ok = !clean_r[LOOP-1] || !a_least_r[LOOP-1] ||
       cand_kept(a_src_r[LOOP-1], s1_a_r, pos_r);
@@ -335,15 +338,10 @@ module tbr_fv_list_check
   assign insert_ok = insert_kept(leaf_src, leaf_ins, pos_r);
   assign level2_ok = level_kept(s2_leaf_r, leaf_lvl2, pos_r);
   assign level3_ok = level_kept(s3_leaf_r, leaf_done, pos_r);
-  assign sorted_ok = list_ordered(
-      s1_a_r
-  ) && list_ordered(
-      s1_b_r
-  ) && leaf_ordered(
-      s1_leaf_r
-  ) && children_ordered(
-      s1_e_r
-  );
+  assign a_sorted_ok = list_ordered(s1_a_r);
+  assign b_sorted_ok = list_ordered(s1_b_r);
+  assign e_sorted_ok = children_ordered(s1_e_r);
+  assign leaf_sorted_ok = leaf_ordered(s1_leaf_r);
 
   // ASSERTIONS
 `ifdef FORMAL
@@ -352,21 +350,35 @@ module tbr_fv_list_check
 
 `ifdef TBR_FV_ONE_PASS
   // The one-pass proofs start from any state whose stage 1 lists are sorted, which
-  // a_list_sorted proves of every reachable state. The history registers start empty, so
-  // the first merge checked is the one that leaves stage 1 in the first cycle.
+  // the a_list_*_sorted assertions prove of every reachable state. The history registers start
+  // empty, so the first merge checked is the one that leaves stage 1 in the first cycle. Each
+  // list has its own start assumption, so that a proof can drop the lists it does not read.
   logic first_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
   end
 
-  m_start_sorted :
-  assume property (@(posedge i_clk) !first_r || (sorted_ok && clean_r == '0 &&
-                                                 leaf_clean_r == '0));
+  m_start_clean :
+  assume property (@(posedge i_clk) !first_r || (clean_r == '0 && leaf_clean_r == '0));
+  m_start_a_sorted :
+  assume property (@(posedge i_clk) !first_r || a_sorted_ok);
+  m_start_b_sorted :
+  assume property (@(posedge i_clk) !first_r || b_sorted_ok);
+  m_start_e_sorted :
+  assume property (@(posedge i_clk) !first_r || e_sorted_ok);
+  m_start_leaf_sorted :
+  assume property (@(posedge i_clk) !first_r || leaf_sorted_ok);
 `endif
 
-  a_list_sorted :
-  assert property (@(posedge i_clk) !i_rst_n || sorted_ok);
+  a_list_a_sorted :
+  assert property (@(posedge i_clk) !i_rst_n || a_sorted_ok);
+  a_list_b_sorted :
+  assert property (@(posedge i_clk) !i_rst_n || b_sorted_ok);
+  a_list_e_sorted :
+  assert property (@(posedge i_clk) !i_rst_n || e_sorted_ok);
+  a_list_leaf_sorted :
+  assert property (@(posedge i_clk) !i_rst_n || leaf_sorted_ok);
   a_list_a_kept :
   assert property (@(posedge i_clk) !i_rst_n || a_ok);
   a_list_b_kept :
@@ -385,8 +397,14 @@ module tbr_fv_list_check
       i_s4_child
   ));
 
-  a_list_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sorted_ok);
+  a_list_a_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_sorted_ok);
+  a_list_b_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_sorted_ok);
+  a_list_e_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_sorted_ok);
+  a_list_leaf_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_sorted_ok);
   a_list_a_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clean_r[LOOP-1] |-> a_ok);
   a_list_b_kept :

@@ -3,6 +3,7 @@ small
 large
 
 [options]
+# Both builds at their own engine counts.
 mode prove
 depth 2
 

@@ -3,6 +3,7 @@ small
 large
 
 [options]
+# Both builds with the 128-slot reorder pool they are built with.
 mode prove
 depth 4
 

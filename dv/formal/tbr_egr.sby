@@ -3,6 +3,7 @@ small
 large
 
 [options]
+# Both builds at their own sizes.
 mode prove
 depth 4
 

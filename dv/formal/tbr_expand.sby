@@ -3,6 +3,7 @@ small
 large
 
 [options]
+# Both builds at their own widths.
 mode prove
 depth 2
 

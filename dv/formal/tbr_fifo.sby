@@ -3,6 +3,8 @@ depth4
 depth3
 
 [options]
+# DEPTH 4 and 3 wrap the pointers at a power of two and at another count. Four data
+# bits tell the tracked entry from the others.
 mode prove
 depth 6
 

@@ -1,4 +1,6 @@
 [options]
+# Descriptors of one RE (MAX_FORMAL_RE in the harness), the shortest symbol, so that a
+# close-out ends well inside the depth.
 mode bmc
 depth 40
 

@@ -10,27 +10,27 @@ SBY ?= sby
 FORMAL_PROOFS := \
 	list_stages_large:tbr_list:stages_large \
 	list_a_large:tbr_list:a_large \
-	list_b_large:tbr_list:b_large \
-	llr_large:tbr_llr:large \
 	srch_small:tbr_srch:small \
-	ing:tbr_ing: \
+	list_b_large:tbr_list:b_large \
 	list_sorted_large:tbr_list:sorted_large \
+	ing:tbr_ing: \
 	cmd_large:tbr_cmd:large \
+	list_leaf_small:tbr_list:leaf_small \
 	srch_large:tbr_srch:large \
-	srch_cover:tbr_srch:cover_small \
+	flow_small:tbr_flow:small \
 	list_sorted_small:tbr_list:sorted_small \
+	srch_cover:tbr_srch:cover_small \
 	list_a_small:tbr_list:a_small \
 	list_b_small:tbr_list:b_small \
-	flow_small:tbr_flow:small \
-	flow_cover:tbr_flow:cover_small \
-	cmd_small:tbr_cmd:small \
 	flow_large:tbr_flow:large \
-	list_leaf_small:tbr_list:leaf_small \
+	cmd_small:tbr_cmd:small \
+	llr_large:tbr_llr:large \
+	flow_cover:tbr_flow:cover_small \
 	egr_large:tbr_egr:large \
+	expand_large:tbr_expand:large \
 	llr_small:tbr_llr:small \
 	disp_large:tbr_disp:large \
 	egr_small:tbr_egr:small \
-	expand_large:tbr_expand:large \
 	disp_small:tbr_disp:small \
 	expand_small:tbr_expand:small \
 	disp_pool_small:tbr_disp_pool:small \

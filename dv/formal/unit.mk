@@ -71,7 +71,9 @@ formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 .PHONY: formal test-formal-sva FORCE
 
 # A proof passes only when sby reports PASS. FAIL, UNKNOWN, ERROR and a
-# timeout all count as failures. Proofs run FORMAL_JOBS at a time.
+# timeout all count as failures. Proofs run FORMAL_JOBS at a time. Each
+# result line gives the wall time and the CPU time of sby and every process
+# it ran, which the shell's times builtin reports once sby has ended.
 formal:
 	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/*.result; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) \

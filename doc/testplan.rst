@@ -516,7 +516,7 @@ instantiates the unit checks them in each cycle.
      - tbr_srch_expand ``a_child_not_below_parent``, tbr_list
        ``a_a_sorted``, ``a_b_sorted``, ``a_e_sorted``, ``a_leaf_sorted``,
        ``a_exact_grows``
-     - ``a_list_sorted``, the keep proofs and ``a_expand_grows``
+     - ``a_list_a_sorted`` and the other order assertions, the keep proofs and ``a_expand_grows``
    * - I2
      - The pre-decided node equals the true minimum
      - tbr_srch ``a_predecision_is_min``

@@ -251,7 +251,9 @@ The proofs are those of ``FORMAL_PROOFS``, where a proof of one build
 carries the build in its name (``cmd_small``), except the two tbr_fifo
 proofs, ``ing`` and the covers. tbr_srch is proved with tbr_list and the
 stand-in expansion, and ``flow`` is tbr_disp with tbr_egr (``tbr_fv_flow``).
-"Sorted assumed" means that ``a_list_sorted`` is turned into an assumption.
+"Sorted assumed" means that the order assertion of each list that the merge
+reads (``a_list_a_sorted``, ``a_list_b_sorted``, ``a_list_e_sorted`` or
+``a_list_leaf_sorted``) is turned into an assumption.
 A one-pass proof starts from any sorted state and is unbounded by the
 argument under List merges.
 
@@ -260,24 +262,25 @@ Proof                   Build    Engine           Method
 ======================  =======  ===============  ===========================
 ``fifo_depth4``         DEPTH 4  smtbmc yices     k-induction
 ``fifo_depth3``         DEPTH 3  smtbmc yices     k-induction
-``cmd``                 both     smtbmc yices     k-induction
+``cmd``                 both     smtbmc yices     k-induction, depth 15
 ``ing``                 small    abc bmc3         bounded, depth 40
-``llr``                 both     abc pdr          PDR
+``llr``                 both     smtbmc yices     k-induction, depth 2
 ``disp_pool``           both     smtbmc yices     k-induction
 ``disp``                both     smtbmc yices     k-induction
 ``egr``                 both     smtbmc yices     k-induction
 ``expand``              both     smtbmc bitwuzla  k-induction
-``list_sorted``         both     smtbmc bitwuzla  k-induction
+``list_sorted``         small    smtbmc bitwuzla  k-induction
+``list_sorted``         large    smtbmc boolector k-induction
 ``list_a``, ``list_b``  small    smtbmc bitwuzla  one pass, depth 6
 ``list_leaf``           small    smtbmc bitwuzla  one pass, depth 6
 ``list_a``, ``list_b``  large    smtbmc bitwuzla  k-induction, sorted assumed
 ``list_stages``         large    smtbmc bitwuzla  k-induction, sorted assumed
 ``srch``                small    abc bmc3         bounded, depth 20
-``srch``                large    smtbmc bitwuzla  bounded, depth 16
-``srch_cover``          small    smtbmc bitwuzla  cover, depth 40
+``srch``                large    smtbmc yices     bounded, depth 16
+``srch_cover``          small    smtbmc yices     cover, depth 40
 ``flow``                small    smtbmc bitwuzla  bounded, depth 16
 ``flow``                large    smtbmc bitwuzla  bounded, depth 12
-``flow_cover``          small    smtbmc bitwuzla  cover, depth 30
+``flow_cover``          small    smtbmc yices     cover, depth 30
 ======================  =======  ===============  ===========================
 
 The properties are these:
@@ -307,7 +310,8 @@ The properties are these:
   is low in reset.
 - tbr_srch_expand. ``a_expand_grows``, no child metric is below its
   parent's.
-- tbr_list. ``a_list_sorted``, A, B, E and the leaf list are sorted
+- tbr_list. ``a_list_a_sorted``, ``a_list_b_sorted``, ``a_list_e_sorted``
+  and ``a_list_leaf_sorted``, A, B, E and the leaf list are sorted
   (present records first, by metric and tie key) after each merge.
   ``a_list_a_kept``, ``a_list_b_kept`` and ``a_list_leaf_kept``, a merge
   (6 + 2 into 6 and 8 + 4 into 8 in the small build, 10 + 2 into 10 in the
@@ -328,7 +332,8 @@ The properties are these:
   leaving egress.
 
 Some assertions only help induction close (``a_fifo_slot``, ``a_cmd_slot``,
-``a_cmd_push_count``, ``a_pool_owned``). They are proved with the others.
+``a_cmd_push_count``, ``a_pool_owned``, and for tbr_llr ``a_llr_owner``,
+``a_llr_count`` and ``a_llr_turn``). They are proved with the others.
 
 List merges
 ~~~~~~~~~~~
@@ -348,13 +353,13 @@ The small build's keep proofs start from any state whose stage 1 lists are
 sorted (``TBR_FV_ONE_PASS``), with the checker's history empty, and the
 merge that leaves stage 1 in cycle 0 is checked when its thread returns in
 cycle 4. A merge reads only its own thread's stage 1 registers and the
-inputs of the loop, and ``a_list_sorted`` holds in every reachable state, so
+inputs of the loop, and the order assertions hold in every reachable state, so
 one such pass covers the merges of all reachable states. These proofs are
 therefore unbounded, although sby runs them as BMC.
 
 The leaf merge of the large build does not close as a whole, neither by
-k-induction nor as one pass, so it is proved by stage with ``a_list_sorted``
-as an assumption:
+k-induction nor as one pass, so it is proved by stage with the order
+assertions as assumptions:
 
 - ``a_list_insert_kept``. The column insertion keeps each record it takes
   in, except records at or past all records it keeps, and drops a record
@@ -452,12 +457,15 @@ itself, and runs the row's test on the copy. The test is one of these:
 - ``top:NAME[.BUILD][,NAME...]``, top-level tests run in turn until one
   fails, on the small build where the test list has them there,
 - ``suite:top-small``, the small build's short tests until one fails,
-- ``bench:UNIT/BUILD[:ARGS]``, one run of a unit bench,
+- ``bench:UNIT/BUILD[:ARGS]``, one run of a unit bench, where
+  ``formal/sva`` names the bench of the proofs' SVA twins,
 - ``equiv`` or ``equiv:DEPTH``, a proof by ``dv/mutants/equiv.sh``,
 - any other make target, such as ``test-qr``.
 
-A mutant is killed when its test fails through a check, an assertion or a
-watchdog. A top-level test that is a known issue catches nothing, so it is
+A mutant is killed when its test fails and its log shows the failure
+(``TEST FAILED``, a failed assertion or ``%Fatal``, which includes the cycle
+watchdog). A build error, a wall-clock time-out or a run with no verdict is
+no kill, and it fails the stage. A top-level test that is a known issue catches nothing, so it is
 skipped for the row. ``dv/mutants/equiv.sh`` runs Yosys's ``equiv_simple``
 and ``equiv_induct`` on the original and the mutated unit in both builds,
 over 4 cycles unless the row gives a depth. The signal that the mutated line
@@ -468,13 +476,15 @@ which leaves most signals as one net. A merge never hides a difference. For
 M01 and M11, both reset values, the equivalence passes do not close at any
 depth, so they are waived with the reasons given in the table.
 
-``make mutants`` first builds an unmodified copy of each binary that a row
-needs, which fills the compiler cache. Verilator writes one C++ file per
-module part (``--output-groups 0``), so a one-line change alters one or two
-files and ccache serves the rest. The copies are built without coverage,
-because no row reads coverage data. Rows start longest first (proofs, make
-targets, top-level tests, then unit benches), and each result line gives the
-row's build time and total time. The target fails when a row survives
+Each row runs against the quickest test that catches it, which for most
+control faults in the units under proof is one seed of the SVA twin bench.
+There is no unmodified copy. The first row of each binary builds it and
+fills the compiler cache, and the other rows of that binary wait for it.
+The copies are built without coverage, because no row reads coverage data,
+and without Verilator's DFG pass, which would rename temporaries in the
+class header and so recompile every C++ file for a one-line change. Rows
+start longest first, and each result line gives the row's build time and
+total time. The target fails when a row survives
 without a waiver, more than two are waived, a row is lost, or nothing is
 killed.
 
@@ -635,7 +645,7 @@ Continuous integration
 ``build/ci``: lint, elab, formal, test, coverage and mutants. The two
 top-level testbenches are built alongside lint, elab and formal, after the
 testbench's C library. The mutant stage starts once that library is built,
-because it builds its own unmodified copy without coverage. The test stage
+because its copies share it. The test stage
 waits for both testbenches, and coverage waits for the test stage. All
 stages run even when one fails. The closing line counts the tests and
 adds one failure for each other stage that failed.

@@ -257,31 +257,31 @@ reads (``a_list_a_sorted``, ``a_list_b_sorted``, ``a_list_e_sorted`` or
 A one-pass proof starts from any sorted state and is unbounded by the
 argument under List merges.
 
-======================  =======  ===============  ===========================
-Proof                   Build    Engine           Method
-======================  =======  ===============  ===========================
-``fifo_depth4``         DEPTH 4  smtbmc yices     k-induction
-``fifo_depth3``         DEPTH 3  smtbmc yices     k-induction
-``cmd``                 both     smtbmc yices     k-induction, depth 15
-``ing``                 small    abc bmc3         bounded, depth 40
-``llr``                 both     smtbmc yices     k-induction, depth 2
-``disp_pool``           both     smtbmc yices     k-induction
-``disp``                both     smtbmc yices     k-induction
-``egr``                 both     smtbmc yices     k-induction
-``expand``              both     smtbmc bitwuzla  k-induction
-``list_sorted``         small    smtbmc bitwuzla  k-induction
-``list_sorted``         large    smtbmc boolector k-induction
-``list_a``, ``list_b``  small    smtbmc bitwuzla  one pass, depth 6
-``list_leaf``           small    smtbmc bitwuzla  one pass, depth 6
-``list_a``, ``list_b``  large    smtbmc bitwuzla  k-induction, sorted assumed
-``list_stages``         large    smtbmc bitwuzla  k-induction, sorted assumed
-``srch``                small    abc bmc3         bounded, depth 20
-``srch``                large    smtbmc yices     bounded, depth 16
-``srch_cover``          small    smtbmc yices     cover, depth 40
-``flow``                small    smtbmc bitwuzla  bounded, depth 16
-``flow``                large    smtbmc bitwuzla  bounded, depth 12
-``flow_cover``          small    smtbmc yices     cover, depth 30
-======================  =======  ===============  ===========================
+======================  =======  =================  ===========================
+Proof                   Build    Engine             Method
+======================  =======  =================  ===========================
+``fifo_depth4``         DEPTH 4  smtbmc yices       k-induction
+``fifo_depth3``         DEPTH 3  smtbmc yices       k-induction
+``cmd``                 both     smtbmc yices       k-induction, depth 15
+``ing``                 small    abc bmc3           bounded, depth 40
+``llr``                 both     smtbmc yices       k-induction, depth 2
+``disp_pool``           both     smtbmc yices       k-induction
+``disp``                both     smtbmc yices       k-induction
+``egr``                 both     smtbmc yices       k-induction
+``expand``              both     smtbmc bitwuzla    k-induction
+``list_sorted``         small    smtbmc bitwuzla    k-induction
+``list_sorted``         large    smtbmc boolector   k-induction
+``list_a``, ``list_b``  small    smtbmc bitwuzla    one pass, depth 6
+``list_leaf``           small    smtbmc bitwuzla    one pass, depth 6
+``list_a``, ``list_b``  large    smtbmc bitwuzla    k-induction, sorted assumed
+``list_stages``         large    smtbmc bitwuzla    k-induction, sorted assumed
+``srch``                small    abc bmc3           bounded, depth 20
+``srch``                large    smtbmc yices       bounded, depth 16
+``srch_cover``          small    smtbmc yices       cover, depth 40
+``flow``                small    smtbmc bitwuzla    bounded, depth 16
+``flow``                large    smtbmc bitwuzla    bounded, depth 12
+``flow_cover``          small    smtbmc yices       cover, depth 30
+======================  =======  =================  ===========================
 
 The properties are these:
 

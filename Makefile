@@ -194,14 +194,20 @@ FORCE:
 $(BUILD)/tb/large/Vtbr_tb: $(RTL) $(TB_SV) $(COV_SV) $(BUILD)/tb/libtbc.a $(BUILD)/tb/flags rtl/tbr_large.f
 $(BUILD)/tb/small/Vtbr_tb: $(RTL) $(TB_SV) $(COV_SV) $(BUILD)/tb/libtbc.a $(BUILD)/tb/flags rtl/tbr_small.f
 
+# Arguments: output folder, design sources, options after the testbench.
+# make gate-smoke builds the same testbench around a netlist.
+define verilate_tb
+	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(1) --top-module tbr_tb \
+	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" \
+	  $(2) -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv $(3) \
+	  -o Vtbr_tb > $(1)/build.log 2>&1 || \
+	  { grep -m20 '%Error' $(1)/build.log; tail -5 $(1)/build.log; exit 1; }
+endef
+
 $(BUILD)/tb/%/Vtbr_tb:
 	@mkdir -p $(BUILD)/tb/$*
 	rm -f $@
-	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(BUILD)/tb/$* --top-module tbr_tb \
-	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" \
-	  -f rtl/tbr_$*.f -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv $(TB_COV_FLAGS) \
-	  -o Vtbr_tb > $(BUILD)/tb/$*/build.log 2>&1 || \
-	  { grep -m20 '%Error' $(BUILD)/tb/$*/build.log; tail -5 $(BUILD)/tb/$*/build.log; exit 1; }
+	$(call verilate_tb,$(BUILD)/tb/$*,-f rtl/tbr_$*.f,$(TB_COV_FLAGS))
 
 # One line per test in the list: test, build, kind (short or long) and
 # plusargs. A test is named test.build in logs and in the known-issues list.

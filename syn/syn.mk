@@ -327,11 +327,8 @@ endif
 	  grep -vxF -f <(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' syn/tbr_gate_flops.sv) > $(GATE_SMOKE_DIR)/unmodeled.txt; \
 	cells=$$(grep -ohwF -f $(GATE_SMOKE_DIR)/unmodeled.txt $(GATE_SMOKE_FILES) | sort -u | tr '\n' ' '); \
 	test -z "$$cells" || { echo "no model in syn/tbr_gate_flops.sv for sequential cells $$cells"; exit 1; }
-	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(GATE_SMOKE_DIR) --top-module tbr_tb \
-	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" -D$(GATE_DEFINE) \
-	  -f $(GATE_SMOKE_DIR)/files.f $(GATE_SMOKE_FILES) syn/tbr_fakeregfile.v $(GATE_SMOKE_CELLS) \
-	  -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv -o Vtbr_tb > $(GATE_SMOKE_DIR)/build.log 2>&1 || \
-	  { grep -m20 '%Error' $(GATE_SMOKE_DIR)/build.log; tail -5 $(GATE_SMOKE_DIR)/build.log; exit 1; }
+	$(call verilate_tb,$(GATE_SMOKE_DIR),-D$(GATE_DEFINE) -f $(GATE_SMOKE_DIR)/files.f \
+	  $(GATE_SMOKE_FILES) syn/tbr_fakeregfile.v $(GATE_SMOKE_CELLS))
 	@for test in $(GATE_TEST); do \
 	  echo "timeout $(TEST_TIMEOUT) $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$$test +verilator+rand+reset+2"; \
 	  timeout $(TEST_TIMEOUT) stdbuf -oL -eL $(GATE_SMOKE_DIR)/Vtbr_tb +TEST=$$test +verilator+rand+reset+2 \

@@ -36,7 +36,8 @@ RTL := $(wildcard rtl/*.sv)
 
 TB_DIR := dv/tb
 TB_SV := $(TB_DIR)/tbr_tb.sv $(TB_DIR)/tbr_tests.svh $(TB_DIR)/tbr_tb.vlt
-# The model's C sources, less any file with its own main (self-tests)
+# The model's C sources, less any file with its own main (self-tests). Every
+# bench links this one library, and the unit benches add their float references.
 TB_C := $(wildcard $(TB_DIR)/*.c) $(shell grep -L '^int main' $(filter-out %_test.c,$(wildcard dv/model/*.c)) 2>/dev/null)
 TB_H := $(wildcard $(TB_DIR)/*.h dv/model/*.h include/*.h)
 TEST_LIST := dv/tests/cases/tests.txt

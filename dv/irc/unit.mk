@@ -4,8 +4,8 @@ IRC_RTL := rtl/tbr_pkg.sv rtl/tbr_irc_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv
 	rtl/tbr_irc_buffer.sv rtl/tbr_irc_apply_row.sv rtl/tbr_irc_apply.sv rtl/tbr_irc_lane_half.sv \
 	rtl/tbr_irc_lane.sv rtl/tbr_irc_step.sv rtl/tbr_irc_scale_root.sv \
 	rtl/tbr_irc_scale_entry.sv rtl/tbr_irc_scale.sv rtl/tbr_irc_factor.sv rtl/tbr_irc.sv
-IRC_C := $(filter-out %_test.c,$(wildcard dv/model/*.c)) dv/irc/tbr_irc_float.c
 IRC_JOBS ?= 2
+TB_C += dv/irc/tbr_irc_float.c
 IRC_SEEDS ?= 1 2
 # The bit-exact comparison with the reference model's tbr_irc functions
 IRC_MODEL ?= 1
@@ -18,20 +18,8 @@ IRC_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --bina
 	--build-jobs $(IRC_JOBS) -j $(IRC_JOBS) --top-module tbr_irc_tb +incdir+dv/common \
 	-CFLAGS "-O0" -LDFLAGS -lm
 
-# The model is C and Verilator compiles its own sources as C++, so the model
-# and the float reference go into a library built with the C compiler first.
-IRC_CC ?= gcc
-IRC_LIB := $(BUILD)/irc/model/libtbr_irc_ref.a
-
-$(IRC_LIB): $(IRC_C) $(wildcard dv/model/*.h)
-	@mkdir -p $(BUILD)/irc/model
-	rm -f $(BUILD)/irc/model/*.o $@
-	for f in $(IRC_C); do \
-	  $(IRC_CC) -O1 -std=gnu11 -Idv/model -Iinclude \
-	    -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
-	    -c $$f -o $(BUILD)/irc/model/$$(basename $$f .c).o || exit 1; \
-	done
-	ar rcs $@ $(BUILD)/irc/model/*.o
+# The model and the float reference come from the testbench's C library
+IRC_LIB := $(BUILD)/tb/libtbc.a
 
 .PHONY: test-irc
 

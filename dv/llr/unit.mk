@@ -4,7 +4,6 @@ BUILD ?= build
 LLR_TB := dv/llr/tbr_llr_tb.sv
 LLR_RTL := rtl/tbr_pkg.sv rtl/tbr_llr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_llr_leaf.sv rtl/tbr_llr_bit.sv \
 	rtl/tbr_llr.sv
-LLR_MODEL := $(filter-out %_test.c,$(wildcard dv/model/*.c))
 LLR_JOBS ?= 2
 
 # The bench is built once per build, since the records differ in width.
@@ -18,19 +17,8 @@ LLR_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --bina
 	-CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/include" -LDFLAGS -lm \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-# The model is C and Verilator compiles its own sources as C++, so the model
-# is built into a library with the C compiler first.
-LLR_LIB := $(BUILD)/llr/model/libtbr_model.a
-LLR_OBJ := $(patsubst dv/model/%.c,$(BUILD)/llr/model/%.o,$(LLR_MODEL))
-
-$(LLR_LIB): $(LLR_MODEL) $(wildcard dv/model/*.h)
-	@mkdir -p $(BUILD)/llr/model
-	rm -f $@
-	for f in $(LLR_MODEL); do \
-	  $(CC) -O1 -std=gnu11 -Idv/model -Iinclude -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
-	    -c $$f -o $(BUILD)/llr/model/$$(basename $$f .c).o || exit 1; \
-	done
-	ar rcs $@ $(LLR_OBJ)
+# The model comes from the testbench's C library
+LLR_LIB := $(BUILD)/tb/libtbc.a
 
 .PHONY: test-llr
 test-llr: $(BUILD)/llr/large/Vtbr_llr_tb $(BUILD)/llr/small/Vtbr_llr_tb
@@ -39,13 +27,17 @@ test-llr: $(BUILD)/llr/large/Vtbr_llr_tb $(BUILD)/llr/small/Vtbr_llr_tb
 	$(BUILD)/llr/small/Vtbr_llr_tb +verilator+rand+reset+2 > $(BUILD)/llr/small.log 2>&1; \
 	  status=$$?; tail -3 $(BUILD)/llr/small.log; [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(BUILD)/llr/small.log
 
+# Verilator's own makefile does not see the library, so the old binary goes
+# first to force the link.
 $(BUILD)/llr/large/Vtbr_llr_tb: $(LLR_TB) $(LLR_RTL) $(LLR_LIB)
 	@mkdir -p $(BUILD)/llr/large
+	rm -f $@
 	$(VERILATOR) $(LLR_FLAGS) --Mdir $(BUILD)/llr/large $(LLR_RTL) $(LLR_TB) \
 	  $(abspath $(LLR_LIB)) -o Vtbr_llr_tb
 
 $(BUILD)/llr/small/Vtbr_llr_tb: $(LLR_TB) $(LLR_RTL) $(LLR_LIB)
 	@mkdir -p $(BUILD)/llr/small
+	rm -f $@
 	$(VERILATOR) $(LLR_FLAGS) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/llr/small $(LLR_RTL) \
 	  $(LLR_TB) $(abspath $(LLR_LIB)) -o Vtbr_llr_tb
 

@@ -6,8 +6,8 @@ QR_INC := dv/common/tbr_random.svh dv/common/tbr_source.svh
 QR_RTL := rtl/tbr_pkg.sv rtl/tbr_qr_pkg.sv rtl/tbr_rot_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv \
 	rtl/tbr_qr_rsqrt.sv rtl/tbr_qr_scale.sv rtl/tbr_qr_cordic.sv rtl/tbr_qr_pivot.sv \
 	rtl/tbr_qr_step.sv rtl/tbr_qr_out.sv rtl/tbr_qr.sv rtl/tbr_rot_row.sv rtl/tbr_rot.sv
-QR_C := $(filter-out %_test.c,$(wildcard dv/model/*.c)) dv/qr/tbr_qr_float.c
 QR_JOBS ?= 2
+TB_C += dv/qr/tbr_qr_float.c
 
 # Waived for the bench only: package parameters that other units use, and the
 # bench's blocking updates, declaration initial values and counters shared by
@@ -17,20 +17,8 @@ QR_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binar
 	--build-jobs $(QR_JOBS) -j $(QR_JOBS) --top-module tbr_qr_tb +incdir+dv/common \
 	-CFLAGS "-O0" -LDFLAGS -lm
 
-# The model is C and Verilator compiles its own sources as C++, so the model
-# and the float reference go into a library built with the C compiler first.
-QR_CC ?= gcc
-QR_LIB := $(BUILD)/qr/model/libtbr_qr_ref.a
-
-$(QR_LIB): $(QR_C) $(wildcard dv/model/*.h)
-	@mkdir -p $(BUILD)/qr/model
-	rm -f $(BUILD)/qr/model/*.o $@
-	for f in $(QR_C); do \
-	  $(QR_CC) -O1 -std=gnu11 -Idv/model -Iinclude \
-	    -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
-	    -c $$f -o $(BUILD)/qr/model/$$(basename $$f .c).o || exit 1; \
-	done
-	ar rcs $@ $(BUILD)/qr/model/*.o
+# The model and the float reference come from the testbench's C library
+QR_LIB := $(BUILD)/tb/libtbc.a
 
 .PHONY: test-qr
 QR_SEEDS ?= 1 22

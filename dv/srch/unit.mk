@@ -3,10 +3,8 @@ BUILD ?= build
 
 SRCH_BUILD := $(BUILD)/srch
 SRCH_RTL := rtl/tbr_pkg.sv rtl/tbr_srch_pkg.sv rtl/tbr_list_level.sv rtl/tbr_list.sv rtl/tbr_srch_expand.sv rtl/tbr_srch.sv
-# The model's C sources, less any self-test with its own main
-SRCH_MODEL := $(shell grep -L '^int main' $(filter-out %_test.c,$(wildcard dv/model/*.c)) 2>/dev/null)
-SRCH_MODEL_HDR := $(wildcard dv/model/*.h)
-SRCH_SVDPI := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+# The model comes from the testbench's C library
+SRCH_LIB := $(BUILD)/tb/libtbc.a
 # The shared package holds the parameters of every unit, and one engine uses few of them.
 # The generated C++ is compiled without optimization, because the bench runs for seconds only.
 # Modules are kept out of line, which cuts the large build's generated C++ by a third.
@@ -22,21 +20,17 @@ test-srch: $(SRCH_BUILD)/large/Vtbr_srch_tb $(SRCH_BUILD)/small/Vtbr_srch_tb
 	$(SRCH_BUILD)/large/Vtbr_srch_tb +seed=1
 	$(SRCH_BUILD)/small/Vtbr_srch_tb +seed=2
 
-# The model is C, so it is built apart from the C++ that Verilator generates.
-$(SRCH_BUILD)/model/libtbrmodel.a: $(SRCH_MODEL) $(SRCH_MODEL_HDR)
-	@mkdir -p $(SRCH_BUILD)/model
-	cd $(SRCH_BUILD)/model && $(CC) -std=gnu11 -O2 -fPIC -I$(CURDIR)/dv/model -I$(CURDIR)/include \
-		-I$(SRCH_SVDPI) -c $(abspath $(SRCH_MODEL))
+# Verilator's own makefile does not see the library, so the old binary goes
+# first to force the link.
+$(SRCH_BUILD)/large/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_LIB)
 	rm -f $@
-	ar rcs $@ $(SRCH_BUILD)/model/*.o
-
-$(SRCH_BUILD)/large/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_BUILD)/model/libtbrmodel.a
 	$(VERILATOR) $(SRCH_VFLAGS) --Mdir $(SRCH_BUILD)/large -o Vtbr_srch_tb \
-		$(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(abspath $(SRCH_BUILD)/model/libtbrmodel.a) -LDFLAGS -lm
+		$(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(abspath $(SRCH_LIB)) -LDFLAGS -lm
 
-$(SRCH_BUILD)/small/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_BUILD)/model/libtbrmodel.a
+$(SRCH_BUILD)/small/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_LIB)
+	rm -f $@
 	$(VERILATOR) $(SRCH_VFLAGS) +define+TBR_BUILD_SMALL --Mdir $(SRCH_BUILD)/small -o Vtbr_srch_tb \
-		$(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(abspath $(SRCH_BUILD)/model/libtbrmodel.a) -LDFLAGS -lm
+		$(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(abspath $(SRCH_LIB)) -LDFLAGS -lm
 
 synth-engine:
 	@mkdir -p $(SRCH_BUILD)/syn

@@ -222,16 +222,16 @@ test-long:
 	@for b in $(BUILDS); do $(MAKE) --no-print-directory tb-$$b || true; done
 	@$(call run_tests,long,$(LONG_TEST_TIMEOUT))
 
-# The unit benches run alongside the top-level tests, their output kept in
-# one log each. Every target runs, so the summary counts them all.
+# The unit benches run alongside the top-level tests, UNIT_JOBS at a time,
+# their output kept in one log each. Every target runs, so the summary counts
+# them all. The C library goes first, because every bench links it, and a
+# target that shares a bench with another waits for the one that builds it.
 test:
 	@mkdir -p $(BUILD)/unit; rm -f $(BUILD)/unit/*.result; \
-	for t in $(UNIT_TESTS); do \
-	  while [ $$(jobs -rp | wc -l) -ge $(UNIT_JOBS) ]; do wait -n; done; \
-	  ( if $(MAKE) --no-print-directory $$t > $(BUILD)/$$t.log 2>&1; then r="PASS  $$t"; \
-	    elif grep -q "^$$t " $(KNOWN_ISSUES) 2>/dev/null; then r="KNOWN $$t (see $(BUILD)/$$t.log)"; \
-	    else r="FAIL  $$t (see $(BUILD)/$$t.log)"; fi; echo "$$r" > $(BUILD)/unit/$$t.result ) & \
-	done > /dev/null; \
+	$(MAKE) --no-print-directory $(BUILD)/tb/libtbc.a > $(BUILD)/unit/tblib.log 2>&1 || \
+	  cat $(BUILD)/unit/tblib.log; \
+	$(MAKE) --no-print-directory -k -j $(UNIT_JOBS) $(UNIT_TESTS:%=$(BUILD)/unit/%.result) \
+	  > $(BUILD)/unit/make.log 2>&1 & \
 	$(MAKE) --no-print-directory test-top > $(BUILD)/test-top.log 2>&1; top=$$?; \
 	wait; \
 	for t in $(UNIT_TESTS); do cat $(BUILD)/unit/$$t.result 2>/dev/null || echo "FAIL  $$t (no result)"; done \
@@ -246,6 +246,13 @@ test:
 	echo "$$((known+$${tk:-0})) known issues failed as listed in $(KNOWN_ISSUES)"; \
 	echo "$$((pass+tp)) passed, $$((fail+tf)) failed"; \
 	[ $$fail -eq 0 ] && [ $$top -eq 0 ]
+
+# Each target runs serially in a make of its own, so that UNIT_JOBS bounds
+# the benches that run at once.
+$(BUILD)/unit/%.result: FORCE
+	@if $(MAKE) --no-print-directory -j1 $* > $(BUILD)/$*.log 2>&1; then r="PASS  $*"; \
+	elif grep -q "^$* " $(KNOWN_ISSUES) 2>/dev/null; then r="KNOWN $* (see $(BUILD)/$*.log)"; \
+	else r="FAIL  $* (see $(BUILD)/$*.log)"; fi; echo "$$r" > $@
 
 clean:
 	rm -rf $(BUILD)

@@ -48,18 +48,14 @@ $(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
 	  $(QR_TB) $(abspath $(QR_LIB)) -o Vtbr_qr_tb
 
 # Near-zero 1024-QAM channels (entries of about 1 LSB, sigma squared under
-# 41), where the forward sigma G check is tightest. The bench is built in a
-# folder of its own, because make test runs this target beside test-qr.
-QR_TINY := $(BUILD)/qr-tiny
-
+# 41), where the forward sigma G check is tightest. The run uses the large
+# bench of test-qr, and make test starts it after test-qr, which builds it.
 .PHONY: test-qr-tiny
-test-qr-tiny:
-	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory BUILD=$(QR_TINY) $(QR_TINY)/qr/large/Vtbr_qr_tb > $(QR_TINY).build.log 2>&1 || \
-	  { tail -20 $(QR_TINY).build.log; exit 1; }
-	@log=$(QR_TINY)/large-tiny.log; \
-	  $(QR_TINY)/qr/large/Vtbr_qr_tb +verilator+rand+reset+2 +seed=1 +tiny_groups=3000 > $$log 2>&1; \
+test-qr-tiny: $(BUILD)/qr/large/Vtbr_qr_tb
+	@log=$(BUILD)/qr/large-tiny.log; \
+	  $(BUILD)/qr/large/Vtbr_qr_tb +verilator+rand+reset+2 +seed=1 +tiny_groups=3000 > $$log 2>&1; \
 	  rc=$$?; echo "tbr_qr bench, large build, seed 1, 3000 tiny groups:"; grep -v "^ " $$log | tail -20 | head -17; \
 	  [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log
 
 UNIT_TESTS += test-qr test-qr-tiny
+$(BUILD)/unit/test-qr-tiny.result: | $(BUILD)/unit/test-qr.result

@@ -23,11 +23,13 @@ test-srch: $(SRCH_BUILD)/large/Vtbr_srch_tb $(SRCH_BUILD)/small/Vtbr_srch_tb
 # Verilator's own makefile does not see the library, so the old binary goes
 # first to force the link.
 $(SRCH_BUILD)/large/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_LIB)
+	@mkdir -p $(SRCH_BUILD)/large
 	rm -f $@
 	$(VERILATOR) $(SRCH_VFLAGS) --Mdir $(SRCH_BUILD)/large -o Vtbr_srch_tb \
 		$(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(abspath $(SRCH_LIB)) -LDFLAGS -lm
 
 $(SRCH_BUILD)/small/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_LIB)
+	@mkdir -p $(SRCH_BUILD)/small
 	rm -f $@
 	$(VERILATOR) $(SRCH_VFLAGS) +define+TBR_BUILD_SMALL --Mdir $(SRCH_BUILD)/small -o Vtbr_srch_tb \
 		$(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(abspath $(SRCH_LIB)) -LDFLAGS -lm

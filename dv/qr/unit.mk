@@ -15,7 +15,12 @@ TB_C += dv/qr/tbr_qr_float.c
 QR_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
 	-Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT -Wno-MULTIDRIVENPROC \
 	--build-jobs $(QR_JOBS) -j $(QR_JOBS) --top-module tbr_qr_tb +incdir+dv/common \
-	-CFLAGS "-O0" -LDFLAGS -lm
+	-LDFLAGS -lm
+# The large bench is compiled at -O1, which costs half a minute to a minute
+# more CPU time than -O0 and makes its runs ten times faster. The small
+# bench runs for seconds, so -O0 costs less there.
+QR_OPT_large := -O1
+QR_OPT_small := -O0
 
 # The model and the float reference come from the testbench's C library
 QR_LIB := $(BUILD)/tb/libtbc.a
@@ -38,14 +43,14 @@ test-qr: $(BUILD)/qr/large/Vtbr_qr_tb $(BUILD)/qr/small/Vtbr_qr_tb
 $(BUILD)/qr/large/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
 	@mkdir -p $(BUILD)/qr/large
 	rm -f $@
-	$(VERILATOR) $(QR_FLAGS) --Mdir $(BUILD)/qr/large $(QR_RTL) $(QR_TB) \
+	$(VERILATOR) $(QR_FLAGS) -CFLAGS $(QR_OPT_large) --Mdir $(BUILD)/qr/large $(QR_RTL) $(QR_TB) \
 	  $(abspath $(QR_LIB)) -o Vtbr_qr_tb
 
 $(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
 	@mkdir -p $(BUILD)/qr/small
 	rm -f $@
-	$(VERILATOR) $(QR_FLAGS) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/qr/small $(QR_RTL) \
-	  $(QR_TB) $(abspath $(QR_LIB)) -o Vtbr_qr_tb
+	$(VERILATOR) $(QR_FLAGS) -CFLAGS $(QR_OPT_small) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/qr/small \
+	  $(QR_RTL) $(QR_TB) $(abspath $(QR_LIB)) -o Vtbr_qr_tb
 
 # Near-zero 1024-QAM channels (entries of about 1 LSB, sigma squared under
 # 41), where the forward sigma G check is tightest. The run uses the large

@@ -62,6 +62,10 @@ VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique -Wall -Wno-fata
 COVERAGE ?= 1
 COV_SV := dv/coverage/tbr_cover.vlt dv/coverage/tbr_cover.sv
 TB_COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(COV_SV))
+# The QR, engine and LLR benches are built with line and branch coverage as
+# well, so make coverage can read the data of their runs in make test.
+UNIT_COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+UNIT_COV_STAMP := $(BUILD)/unit/coverage.flags
 
 UNIT_TESTS :=
 -include dv/*/unit.mk
@@ -186,9 +190,13 @@ $(BUILD)/tb/libtbc.a: $(TB_C) $(TB_H)
 	done
 	ar rcs $@ $(BUILD)/tb/obj/*.o
 
-# A change of coverage or optimization rebuilds the testbench
+# A change of coverage or optimization rebuilds the testbench, and a change
+# of coverage the unit benches that use it
 $(BUILD)/tb/flags: FORCE
 	@mkdir -p $(@D); echo '$(TB_OPT) $(TB_COV_FLAGS)' | cmp -s - $@ || echo '$(TB_OPT) $(TB_COV_FLAGS)' > $@
+
+$(UNIT_COV_STAMP): FORCE
+	@mkdir -p $(@D); echo '$(UNIT_COV_FLAGS)' | cmp -s - $@ || echo '$(UNIT_COV_FLAGS)' > $@
 
 FORCE:
 
@@ -228,7 +236,7 @@ test-long:
 # target that shares a bench with another waits for the one that builds it.
 test:
 	@mkdir -p $(BUILD)/unit; rm -f $(BUILD)/unit/*.result; \
-	$(MAKE) --no-print-directory $(BUILD)/tb/libtbc.a > $(BUILD)/unit/tblib.log 2>&1 || \
+	$(MAKE) --no-print-directory $(BUILD)/tb/libtbc.a $(UNIT_COV_STAMP) > $(BUILD)/unit/tblib.log 2>&1 || \
 	  cat $(BUILD)/unit/tblib.log; \
 	$(MAKE) --no-print-directory -k -j $(UNIT_JOBS) $(UNIT_TESTS:%=$(BUILD)/unit/%.result) \
 	  > $(BUILD)/unit/make.log 2>&1 & \

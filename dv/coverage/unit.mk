@@ -1,6 +1,5 @@
 COV_BUILD := $(BUILD)/cov
 COV_MIN ?= 90
-COV_VERILATOR := $(VERILATOR) --coverage-line --coverage-user
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_TOP := $(COV_BUILD)/short
 
@@ -24,37 +23,48 @@ coverage:
 	[ $$status -eq 0 ] || echo "coverage: a build, test or threshold failed, see above"; \
 	exit $$status
 
-# The unit benches take VERILATOR from the command line, so they build with
-# coverage in this folder through their own makefiles. Their test targets
-# would write coverage.dat into the working directory, so the binaries are run
-# here with the arguments their makefiles give them.
+# UNIT BENCH DATA
+# The QR, engine and LLR benches are built with coverage too (COVERAGE=1), in
+# their own folders, so make test and make coverage share one build. Each run
+# of make test keeps its data, named after the run, only when it passed, and
+# make coverage runs a bench again only where that left no data newer than
+# the binary.
 COV_UNIT := $(COV_BUILD)/unit
 COV_UNIT_BINS := llr/large/Vtbr_llr_tb llr/small/Vtbr_llr_tb qr/large/Vtbr_qr_tb \
 	qr/small/Vtbr_qr_tb srch/large/Vtbr_srch_tb srch/small/Vtbr_srch_tb
 COV_UNIT_RUNS := llr/large: llr/small: \
 	qr/large:+seed=1 qr/large:+seed=22 qr/small:+seed=1 qr/small:+seed=22 \
 	srch/large:+seed=1 srch/small:+seed=2
+# Shell lines that set id, the name of a run, and data, its data file, from
+# the variables dir (qr/large) and args (+seed=1)
+unit_cov_name = id=unit-$$(echo $$dir | tr / -); [ -z "$${args// }" ] || id=$$id-$$(echo $$args | tr -d ' +='); \
+	data=$(COV_UNIT)/data/$$id.dat
 
 coverage-units:
-	@mkdir -p $(COV_UNIT)/data $(COV_UNIT)/logs; rm -f $(COV_UNIT)/data/*; fail=0; \
-	$(MAKE) --no-print-directory -k -j $(UNIT_JOBS) BUILD=$(COV_UNIT) VERILATOR="$(COV_VERILATOR)" \
-	  $(addprefix $(COV_UNIT)/,$(COV_UNIT_BINS)) > $(COV_UNIT)/logs/build.log 2>&1 || \
+	@mkdir -p $(COV_UNIT)/data $(COV_UNIT)/logs; fail=0; \
+	$(MAKE) --no-print-directory -k -j $(UNIT_JOBS) COVERAGE=1 \
+	  $(addprefix $(BUILD)/,$(COV_UNIT_BINS)) > $(COV_UNIT)/logs/build.log 2>&1 || \
 	  { echo "FAIL  a unit bench did not build with coverage, see $(COV_UNIT)/logs/build.log"; fail=1; }; \
 	for run in $(COV_UNIT_RUNS); do \
 	  while [ $$(jobs -rp | wc -l) -ge $(JOBS) ]; do wait -n; done; \
-	  dir=$${run%%:*}; arg=$${run#*:}; \
-	  id=unit-$$(echo $$dir | tr / -); [ -n "$$arg" ] && id=$$id-$$(echo $$arg | tr -d ' +='); \
-	  bin=$$(ls $(COV_UNIT)/$$dir/V*_tb 2>/dev/null | head -1); \
-	  ( if [ -n "$$bin" ] && timeout $(TEST_TIMEOUT) $$bin +verilator+rand+reset+2 $$arg \
-	      +verilator+coverage+file+$(COV_UNIT)/data/$$id.dat > $(COV_UNIT)/logs/$$id.log 2>&1 && \
+	  dir=$${run%%:*}; args=$${run#*:}; bin=$$(ls $(BUILD)/$$dir/V*_tb 2>/dev/null | head -1); \
+	  $(unit_cov_name); \
+	  if [ -n "$$bin" ] && [ $$data -nt $$bin ]; then echo "PASS  $$id (make test)"; continue; fi; \
+	  rm -f $$data; \
+	  ( if [ -n "$$bin" ] && timeout $(TEST_TIMEOUT) $$bin +verilator+rand+reset+2 $$args \
+	      +verilator+coverage+file+$$data > $(COV_UNIT)/logs/$$id.log 2>&1 && \
 	    grep -qE "^(TEST PASSED|1 passed, 0 failed)" $(COV_UNIT)/logs/$$id.log; then \
 	    echo "PASS  $$id"; else echo "FAIL  $$id (see $(COV_UNIT)/logs/$$id.log)"; fi ) & \
 	done > $(COV_UNIT)/results.txt; wait; \
 	cat $(COV_UNIT)/results.txt; ! grep -q "^FAIL" $(COV_UNIT)/results.txt && [ $$fail -eq 0 ]
 
+# The runs of COV_UNIT_RUNS are merged, and every one must have left its data
+COV_UNIT_DATA = $(foreach run,$(COV_UNIT_RUNS),$(COV_UNIT)/data/unit-$(subst /,-,$(firstword \
+	$(subst :, ,$(run))))$(addprefix -,$(subst +,,$(subst =,,$(word 2,$(subst :, ,$(run)))))).dat)
+
 coverage-report:
 	@ls $(COV_TOP)/*.dat > /dev/null 2>&1 || { echo "coverage: no top-level data files"; exit 1; }
-	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_TOP)/*.dat $(wildcard $(COV_UNIT)/data/*.dat)
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_TOP)/*.dat $(COV_UNIT_DATA)
 	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat \
 	  > /dev/null
 	$(PYTHON) dv/coverage/report.py --data $(COV_BUILD)/merged.dat --runs $(COV_TOP) \

@@ -14,7 +14,7 @@ LLR_JOBS ?= 2
 LLR_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
 	-Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-UNUSEDSIGNAL \
 	--build-jobs $(LLR_JOBS) -j $(LLR_JOBS) --top-module tbr_llr_tb \
-	-CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/include" -LDFLAGS -lm \
+	-CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/include" -LDFLAGS -lm $(UNIT_COV_FLAGS) \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # The model comes from the testbench's C library
@@ -22,20 +22,22 @@ LLR_LIB := $(BUILD)/tb/libtbc.a
 
 .PHONY: test-llr
 test-llr: $(BUILD)/llr/large/Vtbr_llr_tb $(BUILD)/llr/small/Vtbr_llr_tb
-	$(BUILD)/llr/large/Vtbr_llr_tb +verilator+rand+reset+2 > $(BUILD)/llr/large.log 2>&1; \
-	  status=$$?; tail -3 $(BUILD)/llr/large.log; [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(BUILD)/llr/large.log
-	$(BUILD)/llr/small/Vtbr_llr_tb +verilator+rand+reset+2 > $(BUILD)/llr/small.log 2>&1; \
-	  status=$$?; tail -3 $(BUILD)/llr/small.log; [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(BUILD)/llr/small.log
+	@mkdir -p $(COV_UNIT)/data; status=0; for b in large small; do \
+	  log=$(BUILD)/llr/$$b.log; dir=llr/$$b; args=; $(unit_cov_name); rm -f $$data; \
+	  echo "$(BUILD)/llr/$$b/Vtbr_llr_tb +verilator+rand+reset+2"; \
+	  $(BUILD)/llr/$$b/Vtbr_llr_tb +verilator+rand+reset+2 +verilator+coverage+file+$$data > $$log 2>&1; \
+	  rc=$$?; tail -3 $$log; { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || { status=1; rm -f $$data; }; \
+	done; exit $$status
 
 # Verilator's own makefile does not see the library, so the old binary goes
 # first to force the link.
-$(BUILD)/llr/large/Vtbr_llr_tb: $(LLR_TB) $(LLR_RTL) $(LLR_LIB)
+$(BUILD)/llr/large/Vtbr_llr_tb: $(LLR_TB) $(LLR_RTL) $(LLR_LIB) $(UNIT_COV_STAMP)
 	@mkdir -p $(BUILD)/llr/large
 	rm -f $@
 	$(VERILATOR) $(LLR_FLAGS) --Mdir $(BUILD)/llr/large $(LLR_RTL) $(LLR_TB) \
 	  $(abspath $(LLR_LIB)) -o Vtbr_llr_tb
 
-$(BUILD)/llr/small/Vtbr_llr_tb: $(LLR_TB) $(LLR_RTL) $(LLR_LIB)
+$(BUILD)/llr/small/Vtbr_llr_tb: $(LLR_TB) $(LLR_RTL) $(LLR_LIB) $(UNIT_COV_STAMP)
 	@mkdir -p $(BUILD)/llr/small
 	rm -f $@
 	$(VERILATOR) $(LLR_FLAGS) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/llr/small $(LLR_RTL) \

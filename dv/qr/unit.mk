@@ -15,7 +15,7 @@ TB_C += dv/qr/tbr_qr_float.c
 QR_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
 	-Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT -Wno-MULTIDRIVENPROC \
 	--build-jobs $(QR_JOBS) -j $(QR_JOBS) --top-module tbr_qr_tb +incdir+dv/common \
-	-LDFLAGS -lm
+	-LDFLAGS -lm $(UNIT_COV_FLAGS)
 # The large bench is compiled at -O1, which costs half a minute to a minute
 # more CPU time than -O0 and makes its runs ten times faster. The small
 # bench runs for seconds, so -O0 costs less there.
@@ -31,22 +31,22 @@ QR_SEEDS ?= 1 22
 QR_ARGS ?=
 
 test-qr: $(BUILD)/qr/large/Vtbr_qr_tb $(BUILD)/qr/small/Vtbr_qr_tb
-	@status=0; for b in large small; do for s in $(QR_SEEDS); do \
-	  log=$(BUILD)/qr/$$b-$$s.log; \
-	  $(BUILD)/qr/$$b/Vtbr_qr_tb +verilator+rand+reset+2 +seed=$$s $(QR_ARGS) > $$log 2>&1; \
+	@mkdir -p $(COV_UNIT)/data; status=0; for b in large small; do for s in $(QR_SEEDS); do \
+	  log=$(BUILD)/qr/$$b-$$s.log; dir=qr/$$b; args="+seed=$$s $(QR_ARGS)"; $(unit_cov_name); rm -f $$data; \
+	  $(BUILD)/qr/$$b/Vtbr_qr_tb +verilator+rand+reset+2 $$args +verilator+coverage+file+$$data > $$log 2>&1; \
 	  rc=$$?; echo "tbr_qr bench, $$b build, seed $$s:"; grep -v "^ " $$log | tail -20 | head -17; \
-	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || status=1; \
+	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || { status=1; rm -f $$data; }; \
 	done; done; exit $$status
 
 # Verilator's own makefile does not see the library, so the old binary goes
 # first to force the link.
-$(BUILD)/qr/large/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
+$(BUILD)/qr/large/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB) $(UNIT_COV_STAMP)
 	@mkdir -p $(BUILD)/qr/large
 	rm -f $@
 	$(VERILATOR) $(QR_FLAGS) -CFLAGS $(QR_OPT_large) --Mdir $(BUILD)/qr/large $(QR_RTL) $(QR_TB) \
 	  $(abspath $(QR_LIB)) -o Vtbr_qr_tb
 
-$(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
+$(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB) $(UNIT_COV_STAMP)
 	@mkdir -p $(BUILD)/qr/small
 	rm -f $@
 	$(VERILATOR) $(QR_FLAGS) -CFLAGS $(QR_OPT_small) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/qr/small \
@@ -57,10 +57,11 @@ $(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
 # bench of test-qr, and make test starts it after test-qr, which builds it.
 .PHONY: test-qr-tiny
 test-qr-tiny: $(BUILD)/qr/large/Vtbr_qr_tb
-	@log=$(BUILD)/qr/large-tiny.log; \
-	  $(BUILD)/qr/large/Vtbr_qr_tb +verilator+rand+reset+2 +seed=1 +tiny_groups=3000 > $$log 2>&1; \
+	@mkdir -p $(COV_UNIT)/data; log=$(BUILD)/qr/large-tiny.log; \
+	  dir=qr/large; args="+seed=1 +tiny_groups=3000"; $(unit_cov_name); rm -f $$data; \
+	  $(BUILD)/qr/large/Vtbr_qr_tb +verilator+rand+reset+2 $$args +verilator+coverage+file+$$data > $$log 2>&1; \
 	  rc=$$?; echo "tbr_qr bench, large build, seed 1, 3000 tiny groups:"; grep -v "^ " $$log | tail -20 | head -17; \
-	  [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log
+	  [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log || { rm -f $$data; exit 1; }
 
 UNIT_TESTS += test-qr test-qr-tiny
 $(BUILD)/unit/test-qr-tiny.result: | $(BUILD)/unit/test-qr.result

@@ -9,7 +9,7 @@ SRCH_LIB := $(BUILD)/tb/libtbc.a
 # The generated C++ is compiled without optimization, because the bench runs for seconds only.
 # Modules are kept out of line, which cuts the large build's generated C++ by a third.
 SRCH_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 --top-module tbr_srch_tb \
-	-fno-inline \
+	-fno-inline $(UNIT_COV_FLAGS) \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 UNIT_TESTS += test-srch
@@ -17,18 +17,22 @@ UNIT_TESTS += test-srch
 .PHONY: test-srch synth-engine place-engine
 
 test-srch: $(SRCH_BUILD)/large/Vtbr_srch_tb $(SRCH_BUILD)/small/Vtbr_srch_tb
-	$(SRCH_BUILD)/large/Vtbr_srch_tb +seed=1
-	$(SRCH_BUILD)/small/Vtbr_srch_tb +seed=2
+	@mkdir -p $(COV_UNIT)/data; status=0; for run in large:+seed=1 small:+seed=2; do \
+	  b=$${run%%:*}; args=$${run#*:}; log=$(SRCH_BUILD)/$$b.log; dir=srch/$$b; $(unit_cov_name); rm -f $$data; \
+	  echo "$(SRCH_BUILD)/$$b/Vtbr_srch_tb +verilator+rand+reset+2 $$args"; \
+	  $(SRCH_BUILD)/$$b/Vtbr_srch_tb +verilator+rand+reset+2 $$args +verilator+coverage+file+$$data > $$log 2>&1; \
+	  rc=$$?; cat $$log; { [ $$rc -eq 0 ] && grep -q "^1 passed, 0 failed" $$log; } || { status=1; rm -f $$data; }; \
+	done; exit $$status
 
 # Verilator's own makefile does not see the library, so the old binary goes
 # first to force the link.
-$(SRCH_BUILD)/large/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_LIB)
+$(SRCH_BUILD)/large/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_LIB) $(UNIT_COV_STAMP)
 	@mkdir -p $(SRCH_BUILD)/large
 	rm -f $@
 	$(VERILATOR) $(SRCH_VFLAGS) --Mdir $(SRCH_BUILD)/large -o Vtbr_srch_tb \
 		$(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(abspath $(SRCH_LIB)) -LDFLAGS -lm
 
-$(SRCH_BUILD)/small/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_LIB)
+$(SRCH_BUILD)/small/Vtbr_srch_tb: $(SRCH_RTL) dv/srch/tbr_srch_tb.sv $(SRCH_LIB) $(UNIT_COV_STAMP)
 	@mkdir -p $(SRCH_BUILD)/small
 	rm -f $@
 	$(VERILATOR) $(SRCH_VFLAGS) +define+TBR_BUILD_SMALL --Mdir $(SRCH_BUILD)/small -o Vtbr_srch_tb \

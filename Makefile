@@ -36,7 +36,8 @@ RTL := $(wildcard rtl/*.sv)
 
 TB_DIR := dv/tb
 TB_SV := $(TB_DIR)/tbr_tb.sv $(TB_DIR)/tbr_tests.svh $(TB_DIR)/tbr_tb.vlt
-# The model's C sources, less any file with its own main (self-tests)
+# The model's C sources, less any file with its own main (self-tests). Every
+# bench links this one library, and the unit benches add their float references.
 TB_C := $(wildcard $(TB_DIR)/*.c) $(shell grep -L '^int main' $(filter-out %_test.c,$(wildcard dv/model/*.c)) 2>/dev/null)
 TB_H := $(wildcard $(TB_DIR)/*.h dv/model/*.h include/*.h)
 TEST_LIST := dv/tests/cases/tests.txt
@@ -61,6 +62,10 @@ VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique -Wall -Wno-fata
 COVERAGE ?= 1
 COV_SV := dv/coverage/tbr_cover.vlt dv/coverage/tbr_cover.sv
 TB_COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(COV_SV))
+# The QR, engine and LLR benches are built with line and branch coverage as
+# well, so make coverage can read the data of their runs in make test.
+UNIT_COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+UNIT_COV_STAMP := $(BUILD)/unit/coverage.flags
 
 UNIT_TESTS :=
 -include dv/*/unit.mk
@@ -185,23 +190,33 @@ $(BUILD)/tb/libtbc.a: $(TB_C) $(TB_H)
 	done
 	ar rcs $@ $(BUILD)/tb/obj/*.o
 
-# A change of coverage or optimization rebuilds the testbench
+# A change of coverage or optimization rebuilds the testbench, and a change
+# of coverage the unit benches that use it
 $(BUILD)/tb/flags: FORCE
 	@mkdir -p $(@D); echo '$(TB_OPT) $(TB_COV_FLAGS)' | cmp -s - $@ || echo '$(TB_OPT) $(TB_COV_FLAGS)' > $@
+
+$(UNIT_COV_STAMP): FORCE
+	@mkdir -p $(@D); echo '$(UNIT_COV_FLAGS)' | cmp -s - $@ || echo '$(UNIT_COV_FLAGS)' > $@
 
 FORCE:
 
 $(BUILD)/tb/large/Vtbr_tb: $(RTL) $(TB_SV) $(COV_SV) $(BUILD)/tb/libtbc.a $(BUILD)/tb/flags rtl/tbr_large.f
 $(BUILD)/tb/small/Vtbr_tb: $(RTL) $(TB_SV) $(COV_SV) $(BUILD)/tb/libtbc.a $(BUILD)/tb/flags rtl/tbr_small.f
 
+# Arguments: output folder, design sources, options after the testbench.
+# make gate-smoke builds the same testbench around a netlist.
+define verilate_tb
+	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(1) --top-module tbr_tb \
+	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" \
+	  $(2) -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv $(3) \
+	  -o Vtbr_tb > $(1)/build.log 2>&1 || \
+	  { grep -m20 '%Error' $(1)/build.log; tail -5 $(1)/build.log; exit 1; }
+endef
+
 $(BUILD)/tb/%/Vtbr_tb:
 	@mkdir -p $(BUILD)/tb/$*
 	rm -f $@
-	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(BUILD)/tb/$* --top-module tbr_tb \
-	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" \
-	  -f rtl/tbr_$*.f -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv $(TB_COV_FLAGS) \
-	  -o Vtbr_tb > $(BUILD)/tb/$*/build.log 2>&1 || \
-	  { grep -m20 '%Error' $(BUILD)/tb/$*/build.log; tail -5 $(BUILD)/tb/$*/build.log; exit 1; }
+	$(call verilate_tb,$(BUILD)/tb/$*,-f rtl/tbr_$*.f,$(TB_COV_FLAGS))
 
 # One line per test in the list: test, build, kind (short or long) and
 # plusargs. A test is named test.build in logs and in the known-issues list.
@@ -215,16 +230,16 @@ test-long:
 	@for b in $(BUILDS); do $(MAKE) --no-print-directory tb-$$b || true; done
 	@$(call run_tests,long,$(LONG_TEST_TIMEOUT))
 
-# The unit benches run alongside the top-level tests, their output kept in
-# one log each. Every target runs, so the summary counts them all.
+# The unit benches run alongside the top-level tests, UNIT_JOBS at a time,
+# their output kept in one log each. Every target runs, so the summary counts
+# them all. The C library goes first, because every bench links it, and a
+# target that shares a bench with another waits for the one that builds it.
 test:
 	@mkdir -p $(BUILD)/unit; rm -f $(BUILD)/unit/*.result; \
-	for t in $(UNIT_TESTS); do \
-	  while [ $$(jobs -rp | wc -l) -ge $(UNIT_JOBS) ]; do wait -n; done; \
-	  ( if $(MAKE) --no-print-directory $$t > $(BUILD)/$$t.log 2>&1; then r="PASS  $$t"; \
-	    elif grep -q "^$$t " $(KNOWN_ISSUES) 2>/dev/null; then r="KNOWN $$t (see $(BUILD)/$$t.log)"; \
-	    else r="FAIL  $$t (see $(BUILD)/$$t.log)"; fi; echo "$$r" > $(BUILD)/unit/$$t.result ) & \
-	done > /dev/null; \
+	$(MAKE) --no-print-directory $(BUILD)/tb/libtbc.a $(UNIT_COV_STAMP) > $(BUILD)/unit/tblib.log 2>&1 || \
+	  cat $(BUILD)/unit/tblib.log; \
+	$(MAKE) --no-print-directory -k -j $(UNIT_JOBS) $(UNIT_TESTS:%=$(BUILD)/unit/%.result) \
+	  > $(BUILD)/unit/make.log 2>&1 & \
 	$(MAKE) --no-print-directory test-top > $(BUILD)/test-top.log 2>&1; top=$$?; \
 	wait; \
 	for t in $(UNIT_TESTS); do cat $(BUILD)/unit/$$t.result 2>/dev/null || echo "FAIL  $$t (no result)"; done \
@@ -239,6 +254,13 @@ test:
 	echo "$$((known+$${tk:-0})) known issues failed as listed in $(KNOWN_ISSUES)"; \
 	echo "$$((pass+tp)) passed, $$((fail+tf)) failed"; \
 	[ $$fail -eq 0 ] && [ $$top -eq 0 ]
+
+# Each target runs serially in a make of its own, so that UNIT_JOBS bounds
+# the benches that run at once.
+$(BUILD)/unit/%.result: FORCE
+	@if $(MAKE) --no-print-directory -j1 $* > $(BUILD)/$*.log 2>&1; then r="PASS  $*"; \
+	elif grep -q "^$* " $(KNOWN_ISSUES) 2>/dev/null; then r="KNOWN $* (see $(BUILD)/$*.log)"; \
+	else r="FAIL  $* (see $(BUILD)/$*.log)"; fi; echo "$$r" > $@
 
 clean:
 	rm -rf $(BUILD)

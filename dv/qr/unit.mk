@@ -6,8 +6,8 @@ QR_INC := dv/common/tbr_random.svh dv/common/tbr_source.svh
 QR_RTL := rtl/tbr_pkg.sv rtl/tbr_qr_pkg.sv rtl/tbr_rot_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv \
 	rtl/tbr_qr_rsqrt.sv rtl/tbr_qr_scale.sv rtl/tbr_qr_cordic.sv rtl/tbr_qr_pivot.sv \
 	rtl/tbr_qr_step.sv rtl/tbr_qr_out.sv rtl/tbr_qr.sv rtl/tbr_rot_row.sv rtl/tbr_rot.sv
-QR_C := $(filter-out %_test.c,$(wildcard dv/model/*.c)) dv/qr/tbr_qr_float.c
 QR_JOBS ?= 2
+TB_C += dv/qr/tbr_qr_float.c
 
 # Waived for the bench only: package parameters that other units use, and the
 # bench's blocking updates, declaration initial values and counters shared by
@@ -15,22 +15,15 @@ QR_JOBS ?= 2
 QR_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --binary \
 	-Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT -Wno-MULTIDRIVENPROC \
 	--build-jobs $(QR_JOBS) -j $(QR_JOBS) --top-module tbr_qr_tb +incdir+dv/common \
-	-CFLAGS "-O0" -LDFLAGS -lm
+	-LDFLAGS -lm $(UNIT_COV_FLAGS)
+# The large bench is compiled at -O1, which costs half a minute to a minute
+# more CPU time than -O0 and makes its runs ten times faster. The small
+# bench runs for seconds, so -O0 costs less there.
+QR_OPT_large := -O1
+QR_OPT_small := -O0
 
-# The model is C and Verilator compiles its own sources as C++, so the model
-# and the float reference go into a library built with the C compiler first.
-QR_CC ?= gcc
-QR_LIB := $(BUILD)/qr/model/libtbr_qr_ref.a
-
-$(QR_LIB): $(QR_C) $(wildcard dv/model/*.h)
-	@mkdir -p $(BUILD)/qr/model
-	rm -f $(BUILD)/qr/model/*.o $@
-	for f in $(QR_C); do \
-	  $(QR_CC) -O1 -std=gnu11 -Idv/model -Iinclude \
-	    -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
-	    -c $$f -o $(BUILD)/qr/model/$$(basename $$f .c).o || exit 1; \
-	done
-	ar rcs $@ $(BUILD)/qr/model/*.o
+# The model and the float reference come from the testbench's C library
+QR_LIB := $(BUILD)/tb/libtbc.a
 
 .PHONY: test-qr
 QR_SEEDS ?= 1 22
@@ -38,40 +31,37 @@ QR_SEEDS ?= 1 22
 QR_ARGS ?=
 
 test-qr: $(BUILD)/qr/large/Vtbr_qr_tb $(BUILD)/qr/small/Vtbr_qr_tb
-	@status=0; for b in large small; do for s in $(QR_SEEDS); do \
-	  log=$(BUILD)/qr/$$b-$$s.log; \
-	  $(BUILD)/qr/$$b/Vtbr_qr_tb +verilator+rand+reset+2 +seed=$$s $(QR_ARGS) > $$log 2>&1; \
+	@mkdir -p $(COV_UNIT)/data; status=0; for b in large small; do for s in $(QR_SEEDS); do \
+	  log=$(BUILD)/qr/$$b-$$s.log; dir=qr/$$b; args="+seed=$$s $(QR_ARGS)"; $(unit_cov_name); rm -f $$data; \
+	  $(BUILD)/qr/$$b/Vtbr_qr_tb +verilator+rand+reset+2 $$args +verilator+coverage+file+$$data > $$log 2>&1; \
 	  rc=$$?; echo "tbr_qr bench, $$b build, seed $$s:"; grep -v "^ " $$log | tail -20 | head -17; \
-	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || status=1; \
+	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || { status=1; rm -f $$data; }; \
 	done; done; exit $$status
 
 # Verilator's own makefile does not see the library, so the old binary goes
 # first to force the link.
-$(BUILD)/qr/large/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
+$(BUILD)/qr/large/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB) $(UNIT_COV_STAMP)
 	@mkdir -p $(BUILD)/qr/large
 	rm -f $@
-	$(VERILATOR) $(QR_FLAGS) --Mdir $(BUILD)/qr/large $(QR_RTL) $(QR_TB) \
+	$(VERILATOR) $(QR_FLAGS) -CFLAGS $(QR_OPT_large) --Mdir $(BUILD)/qr/large $(QR_RTL) $(QR_TB) \
 	  $(abspath $(QR_LIB)) -o Vtbr_qr_tb
 
-$(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB)
+$(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB) $(UNIT_COV_STAMP)
 	@mkdir -p $(BUILD)/qr/small
 	rm -f $@
-	$(VERILATOR) $(QR_FLAGS) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/qr/small $(QR_RTL) \
-	  $(QR_TB) $(abspath $(QR_LIB)) -o Vtbr_qr_tb
+	$(VERILATOR) $(QR_FLAGS) -CFLAGS $(QR_OPT_small) +define+TBR_BUILD_SMALL --Mdir $(BUILD)/qr/small \
+	  $(QR_RTL) $(QR_TB) $(abspath $(QR_LIB)) -o Vtbr_qr_tb
 
 # Near-zero 1024-QAM channels (entries of about 1 LSB, sigma squared under
-# 41), where the forward sigma G check is tightest. The bench is built in a
-# folder of its own, because make test runs this target beside test-qr.
-QR_TINY := $(BUILD)/qr-tiny
-
+# 41), where the forward sigma G check is tightest. The run uses the large
+# bench of test-qr, and make test starts it after test-qr, which builds it.
 .PHONY: test-qr-tiny
-test-qr-tiny:
-	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory BUILD=$(QR_TINY) $(QR_TINY)/qr/large/Vtbr_qr_tb > $(QR_TINY).build.log 2>&1 || \
-	  { tail -20 $(QR_TINY).build.log; exit 1; }
-	@log=$(QR_TINY)/large-tiny.log; \
-	  $(QR_TINY)/qr/large/Vtbr_qr_tb +verilator+rand+reset+2 +seed=1 +tiny_groups=3000 > $$log 2>&1; \
+test-qr-tiny: $(BUILD)/qr/large/Vtbr_qr_tb
+	@mkdir -p $(COV_UNIT)/data; log=$(BUILD)/qr/large-tiny.log; \
+	  dir=qr/large; args="+seed=1 +tiny_groups=3000"; $(unit_cov_name); rm -f $$data; \
+	  $(BUILD)/qr/large/Vtbr_qr_tb +verilator+rand+reset+2 $$args +verilator+coverage+file+$$data > $$log 2>&1; \
 	  rc=$$?; echo "tbr_qr bench, large build, seed 1, 3000 tiny groups:"; grep -v "^ " $$log | tail -20 | head -17; \
-	  [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log
+	  [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log || { rm -f $$data; exit 1; }
 
 UNIT_TESTS += test-qr test-qr-tiny
+$(BUILD)/unit/test-qr-tiny.result: | $(BUILD)/unit/test-qr.result

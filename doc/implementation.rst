@@ -216,7 +216,7 @@ placement:
 ========  =======================  ==========================================  ======  ======
 Unit      Laid out as              Parameters                                  Copies  Cells
 ========  =======================  ==========================================  ======  ======
-tbr_cmd   whole                                                                        4,946
+tbr_cmd   whole                                                                        4,907
 tbr_egr   whole                                                                        7,274
 tbr_disp  whole                                                                        13,701
 tbr_ing   whole                                                                        28,293
@@ -228,7 +228,7 @@ tbr_srch  ``tbr_srch_expand``                                                  4
 tbr_qr    ``tbr_qr_scale``                                                     1       36,027
           ``tbr_qr_pivot``         ``STEP=0``                                  2       23,925
           ``tbr_qr_cordic``        ``ROWS=6 LEVEL=3 ITER=1 IN_W=28 OUT_W=28``  114     3,567
-          ``tbr_qr_out``                                                       1       33,537
+          ``tbr_qr_out``                                                       1       33,196
 tbr_irc   ``tbr_irc_apply_row``    ``ROW=3``                                   8       34,006
           ``tbr_irc_buffer``       ``WIDTH=868 DEPTH=32``                      2       7,704
           ``tbr_irc_lane_half``    ``PART=0``                                  12      23,867
@@ -272,43 +272,41 @@ a shared machine and only a guide):
 =======================  ======  =====  ======  ========  ========  =======  =======  ========  ===  ========  ============
 Unit or part             Cells   Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
 =======================  ======  =====  ======  ========  ========  =======  =======  ========  ===  ========  ============
-tbr_cmd                                                                                                        not finished
-tbr_egr                                                                                                        not finished
+tbr_cmd                  6,159   868    0       167.5     362.0     70.5     21.1     0         0    16 min    pass
+tbr_egr                  7,860   1,273  3       407.5     477.2     59.5     22.6     0         0    24 min    pass
 tbr_disp                 14,236  2,203  3       298.1     424.5     12.1     3.8      0         0    169 min   pass
-tbr_ing                                                                                                        not finished
-``tbr_srch_expand``                                                                                            no verdict
-``tbr_list``                                                                                                   no verdict
+tbr_ing                  28,608  4,831  0       424.0     483.5     70.0     20.2     0         0    96 min    pass
+``tbr_srch_expand``                                                                                            not finished
+``tbr_list``                                                                                                   not finished
 ``tbr_llr_leaf``         4,424   556    0       514.7     1094.7    90.3     31.0     0         0    28 min    pass
 ``tbr_llr_bit``          1,301   90     0       915.0     1283.8    82.9     32.6     0         0    13 min    pass
 ``tbr_rot_row``          30,568  1,312  0       478.5     1066.8    38.5     18.8     0         0    238 min   pass
-``tbr_qr_scale``                                                                                               no verdict
+``tbr_qr_scale``         36,661  2,890  0       1022.1    1500.5    36.3     20.8     0         0    100 min   pass
 ``tbr_qr_pivot``         24,822  1,273  6       211.0     956.1     47.3     17.9     0         0    206 min   pass
 ``tbr_qr_cordic``        4,655   339    0       737.0     1190.6    57.7     30.7     0         0    34 min    pass
-``tbr_qr_out``                                                                                                 no verdict
+``tbr_qr_out``           33,138  3,486  0       727.5     1194.9    37.9     22.9     0         0    56 min    pass
 ``tbr_irc_apply_row``    33,431  1,238  0       1088.6    1367.6    91.0     19.3     0         0    126 min   pass
-``tbr_irc_buffer``                                                                                             not finished
-``tbr_irc_lane_half``                                                                                          no verdict
-``tbr_irc_scale_root``                                                                                         not finished
-``tbr_irc_scale_entry``                                                                                        not finished
+``tbr_irc_buffer``       13,037  1,771  14      466.8     505.6     65.3     18.5     0         0    35 min    pass
+``tbr_irc_lane_half``    23,378  1,237  0       1036.8    1340.2    88.5     35.2     0         0    63 min    pass
+``tbr_irc_scale_root``   9,697   601    0       1100.9    1367.6    92.5     20.8     0         0    35 min    pass
+``tbr_irc_scale_entry``  11,498  757    0       157.3     923.5     87.2     32.5     0         0    30 min    pass
 =======================  ======  =====  ======  ========  ========  =======  =======  ========  ===  ========  ============
 
-Rows marked not finished are running. Rows marked no verdict have no run that
-reached its end. Four of these passed global routing, and the flow's estimate
-of the worst setup slack at WC after it is their best figure (``make pnr``):
+The layouts of tbr_cmd, tbr_egr, ``tbr_qr_out`` and ``tbr_irc_buffer`` read
+the current RTL. Those of tbr_ing, ``tbr_qr_scale`` and the three factor parts
+of tbr_irc read the RTL before the QR record got its own shift field, which
+changed no module of theirs. ``tbr_qr_out`` passes with its side value
+registered inside the part. Without that register it missed setup by
+194.8 ps after global routing. ``tbr_irc_buffer`` is laid out at 25% utilization
+(``PART_ARGS_tbr_irc_buffer``), because at 40% the short rows between its 14
+macros left no site for a dummy clock load in CTS.
 
-=======================  ============
-Part                     Setup WC, ps
-=======================  ============
-``tbr_list``             +436.4
-``tbr_qr_scale``         +699.3
-``tbr_qr_out``           -194.8
-``tbr_irc_lane_half``    +714.2
-=======================  ============
-
-The ``tbr_qr_out`` figure is of the part without a register on its side value.
-Its failing path runs from ``i_side`` through the rank-flag logic to ``o_qr``,
-so as a top it gets only the 20% of the period that the port delays leave.
-Inside tbr_qr the path runs from the side-value RAM into the output RAM.
+``tbr_srch_expand`` was stopped in detailed routing once for memory and
+started again, and ``tbr_list`` (42,814 cells) was stopped before detailed
+routing, so neither has a verdict. The flow's estimate of the worst setup
+slack at WC after global routing is +436.4 ps for ``tbr_list``, from an
+earlier run (``make pnr``). The run times are those of a machine shared with other
+layouts and builds, and only a guide.
 
 Gate-level simulation
 ---------------------
@@ -355,8 +353,9 @@ tbr_qr    by parts
 ========  ===========  ================  ================  ==========
 
 ``smoke`` takes 736 cycles, as on the RTL. The tbr_cmd runs read tbr_cmd
-before strobe-less writes became no-ops, and the tbr_rot netlist had a 4-entry
-head FIFO. With the platform's flop models the testbench build around the
+before strobe-less writes became no-ops. The reset check of tbr_rot, and its
+``+no_reset`` failure, are of the current RTL, and its ``smoke`` run of the
+netlist before the QR record got its own shift field. With the platform's flop models the testbench build around the
 engine's netlist took 6.4 GB and 41.5 minutes, and the test did not end within
 the default ``TEST_TIMEOUT`` of 900 s, so a rerun needs a longer limit
 (``make gate-smoke UNIT=tbr_srch TEST_TIMEOUT=5400``).
@@ -395,11 +394,12 @@ Netlist             Instance                                        Cells    Che
 ``tbr_qr_step``     ``g_step[0].g_first.u_step``, ``STEP=0``        2,454    pass   fail, all      736
 ``tbr_qr_pivot``    ``g_step[0].g_first.u_step.u_pivot``            26,692   pass   fail, all      736
 ``tbr_qr_cordic``   ``g_stage[44]`` of the first step, as laid out  5,053    pass   pass           736
-``tbr_qr_out``      ``u_out``                                       35,217   pass   fail, 0 to 4   736
+``tbr_qr_out``      ``u_out``                                       35,731   pass   fail           not run
 ==================  ==============================================  =======  =====  =============  ==========
 
 The shells add 18 macros (tbr_irc) and 9 (tbr_qr), and ``tbr_qr_pivot`` adds
-6. The step netlists keep their lanes, or their pivot and CORDIC stages, as
+6. The ``tbr_qr_out`` checks are of the part with its side value
+registered, whose top-level run has not been made. The step netlists keep their lanes, or their pivot and CORDIC stages, as
 black boxes. ``tbr_irc_apply`` is the group multiplier, whose side field is 2
 bits against 212 on the RE path. The tbr_irc runs read the RTL before the
 whitening products got operand registers in ``tbr_irc_apply_row``.
@@ -420,7 +420,7 @@ Not run
   tbr_qr and tbr_rot, and ``make synth-unit`` on the current tbr_llr.
 - ``make synth`` on a quiet machine, so its wall time against the aim of well
   under two hours is not known.
-- ``make pnr`` to its end on the rows marked not finished or no verdict, and
+- ``make pnr`` to its end on ``tbr_srch_expand`` and ``tbr_list``, and
   ``make pnr-parts`` as one target.
 - Layout of the unit shells.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as
@@ -428,6 +428,7 @@ Not run
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five
   lanes, of its RE multiplier (``u_re_apply``), of the last step of tbr_qr and
   of its other 113 CORDIC stages. These stay at RTL level in all runs.
-- ``make gate-smoke UNIT=tbr_srch`` with our flop models.
+- ``make gate-smoke UNIT=tbr_srch`` with our flop models, and
+  ``make gate-smoke`` on the current tbr_rot and ``PART=tbr_qr_out``.
 - ``irc_interferer`` on the tbr_irc shell, and any gate-level run of tbr_irc
   with the operand registers of ``tbr_irc_apply_row``.

@@ -276,7 +276,7 @@ tbr_cmd                  6,159   868    0       167.5     362.0     70.5     21.
 tbr_egr                  7,860   1,273  3       407.5     477.2     59.5     22.6     0         0    24 min    pass
 tbr_disp                 14,236  2,203  3       298.1     424.5     12.1     3.8      0         0    169 min   pass
 tbr_ing                  28,608  4,831  0       424.0     483.5     70.0     20.2     0         0    96 min    pass
-``tbr_srch_expand``                                                                                            not finished
+``tbr_srch_expand``      19,650  970    0       160.5     509.0     40.1     8.3      0         0    19 min    pass
 ``tbr_list``                                                                                                   not finished
 ``tbr_llr_leaf``         4,424   556    0       514.7     1094.7    90.3     31.0     0         0    28 min    pass
 ``tbr_llr_bit``          1,301   90     0       915.0     1283.8    82.9     32.6     0         0    13 min    pass
@@ -292,8 +292,8 @@ tbr_ing                  28,608  4,831  0       424.0     483.5     70.0     20.
 ``tbr_irc_scale_entry``  11,498  757    0       157.3     923.5     87.2     32.5     0         0    30 min    pass
 =======================  ======  =====  ======  ========  ========  =======  =======  ========  ===  ========  ============
 
-The layouts of tbr_cmd, tbr_egr, ``tbr_qr_out`` and ``tbr_irc_buffer`` read
-the current RTL. Those of tbr_ing, ``tbr_qr_scale`` and the three factor parts
+The layouts of tbr_cmd, tbr_egr, ``tbr_srch_expand``, ``tbr_qr_out`` and
+``tbr_irc_buffer`` read the current RTL. Those of tbr_ing, ``tbr_qr_scale`` and the three factor parts
 of tbr_irc read the RTL before the QR record got its own shift field, which
 changed no module of theirs. ``tbr_qr_out`` passes with its side value
 registered inside the part. Without that register it missed setup by
@@ -301,9 +301,8 @@ registered inside the part. Without that register it missed setup by
 (``PART_ARGS_tbr_irc_buffer``), because at 40% the short rows between its 14
 macros left no site for a dummy clock load in CTS.
 
-``tbr_srch_expand`` was stopped in detailed routing once for memory and
-started again, and ``tbr_list`` (42,814 cells) was stopped before detailed
-routing, so neither has a verdict. The flow's estimate of the worst setup
+``tbr_list`` (42,814 cells) was stopped for memory before detailed routing,
+so it has no verdict. The flow's estimate of the worst setup
 slack at WC after global routing is +436.4 ps for ``tbr_list``, from an
 earlier run (``make pnr``). The run times are those of a machine shared with other
 layouts and builds, and only a guide.
@@ -420,8 +419,8 @@ Not run
   tbr_qr and tbr_rot, and ``make synth-unit`` on the current tbr_llr.
 - ``make synth`` on a quiet machine, so its wall time against the aim of well
   under two hours is not known.
-- ``make pnr`` to its end on ``tbr_srch_expand`` and ``tbr_list``, and
-  ``make pnr-parts`` as one target.
+- ``make pnr`` to its end on ``tbr_list``, and ``make pnr-parts`` as one
+  target.
 - Layout of the unit shells.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as
   whole netlists.

@@ -393,12 +393,12 @@ Netlist             Instance                                        Cells    Che
 ``tbr_qr_step``     ``g_step[0].g_first.u_step``, ``STEP=0``        2,454    pass   fail, all      736
 ``tbr_qr_pivot``    ``g_step[0].g_first.u_step.u_pivot``            26,692   pass   fail, all      736
 ``tbr_qr_cordic``   ``g_stage[44]`` of the first step, as laid out  5,053    pass   pass           736
-``tbr_qr_out``      ``u_out``                                       35,731   pass   fail           not run
+``tbr_qr_out``      ``u_out``                                       35,731   pass   fail           736
 ==================  ==============================================  =======  =====  =============  ==========
 
 The shells add 18 macros (tbr_irc) and 9 (tbr_qr), and ``tbr_qr_pivot`` adds
-6. The ``tbr_qr_out`` checks are of the part with its side value
-registered, whose top-level run has not been made. The step netlists keep their lanes, or their pivot and CORDIC stages, as
+6. The ``tbr_qr_out`` runs are of the part with its side value registered.
+The step netlists keep their lanes, or their pivot and CORDIC stages, as
 black boxes. ``tbr_irc_apply`` is the group multiplier, whose side field is 2
 bits against 212 on the RE path. The tbr_irc runs read the RTL before the
 whitening products got operand registers in ``tbr_irc_apply_row``.
@@ -428,6 +428,6 @@ Not run
   lanes, of its RE multiplier (``u_re_apply``), of the last step of tbr_qr and
   of its other 113 CORDIC stages. These stay at RTL level in all runs.
 - ``make gate-smoke UNIT=tbr_srch`` with our flop models, and
-  ``make gate-smoke`` on the current tbr_rot and ``PART=tbr_qr_out``.
+  ``make gate-smoke`` on the current tbr_rot.
 - ``irc_interferer`` on the tbr_irc shell, and any gate-level run of tbr_irc
   with the operand registers of ``tbr_irc_apply_row``.

@@ -352,9 +352,7 @@ tbr_qr    by parts
 ========  ===========  ================  ================  ==========
 
 ``smoke`` takes 736 cycles, as on the RTL. The tbr_cmd runs read tbr_cmd
-before strobe-less writes became no-ops. The reset check of tbr_rot, and its
-``+no_reset`` failure, are of the current RTL, and its ``smoke`` run of the
-netlist before the QR record got its own shift field. With the platform's flop models the testbench build around the
+before strobe-less writes became no-ops. The tbr_rot runs are of the current RTL. With the platform's flop models the testbench build around the
 engine's netlist took 6.4 GB and 41.5 minutes, and the test did not end within
 the default ``TEST_TIMEOUT`` of 900 s, so a rerun needs a longer limit
 (``make gate-smoke UNIT=tbr_srch TEST_TIMEOUT=5400``).
@@ -427,7 +425,6 @@ Not run
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five
   lanes, of its RE multiplier (``u_re_apply``), of the last step of tbr_qr and
   of its other 113 CORDIC stages. These stay at RTL level in all runs.
-- ``make gate-smoke UNIT=tbr_srch`` with our flop models, and
-  ``make gate-smoke`` on the current tbr_rot.
+- ``make gate-smoke UNIT=tbr_srch`` with our flop models.
 - ``irc_interferer`` on the tbr_irc shell, and any gate-level run of tbr_irc
   with the operand registers of ``tbr_irc_apply_row``.

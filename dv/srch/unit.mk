@@ -8,7 +8,7 @@ SRCH_LIB := $(BUILD)/tb/libtbc.a
 # The shared package holds the parameters of every unit, and one engine uses few of them.
 # The generated C++ is compiled without optimization, because the bench runs for seconds only.
 # Modules are kept out of line, which cuts the large build's generated C++ by a third.
-SRCH_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 --top-module tbr_srch_tb \
+SRCH_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wall -Wno-UNUSEDPARAM -j 2 --top-module tbr_srch_tb \
 	-fno-inline $(UNIT_COV_FLAGS) \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 

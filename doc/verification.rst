@@ -46,11 +46,10 @@ Packing    ``test-model``       ``tbr_pack_check.sv``   tbr_pkg
 The unit notes of tbr_qr, tbr_irc and tbr_llr describe the floating-point
 checks of their benches in their Verification sections.
 
-All Verilator builds have assertions on. The top-level, QR, whitening, LLR
-and SVA benches are built with ``--x-assign unique --x-initial unique`` and
-run with ``+verilator+rand+reset+2``, so no register starts from a known
-value. ``make test-srch`` runs the engine bench without
-``+verilator+rand+reset+2``, while its coverage and mutant runs pass it.
+All Verilator builds have assertions on. The top-level, QR, whitening,
+engine, LLR and SVA benches are built with ``--x-assign unique
+--x-initial unique`` and run with ``+verilator+rand+reset+2``, so no register
+starts from a known value.
 
 Reference model
 ---------------

@@ -315,8 +315,8 @@ parts separately, removes it. The fields of the output record are:
 * ``r_diag[k] = fix(re of sv[perm[k]][k], k)`` for k < L, else 0.
 * ``r_off[k][j] = fix(sv[perm[j]][k], k)`` for k < j < L, else 0 (the
   diagonal and the lower triangle are zero).
-* ``g[k][r] = fix(sv[ML + r][k], k)`` for k < L and r < X, else 0, with the
-  group shift inserted as given below.
+* ``g[k][r] = fix(sv[ML + r][k], k)`` for k < L and r < X, else 0.
+* ``shift`` is the group shift e, as given under G format below.
 * ``perm[k]`` as chosen by the pivot rule.
 * ``rank[k]`` as given under Rank flags below.
 * ``job`` and ``group_id`` are copied from the input record.
@@ -448,6 +448,11 @@ tbr_qr
   computes the rank flags in five more stages: the squares of the R entries,
   three adder levels for the column energies, and the log estimates. The
   record is then written into the output buffer.
+* The output stage reads the group's sideband two cycles before its record
+  is complete and holds it in a register of its own. The rank flags and the
+  record are therefore formed from registers only, and every path through
+  ``tbr_qr_out`` passes a register of the stage, so that it can be laid out
+  alone with port delays on both sides.
 * The output buffer is a 64-entry ``tbr_ram_1r1w`` addressed by the group's
   sequence number, with a one-record output register. Only the entries of
   the record that can be nonzero are stored (the upper triangle of R).

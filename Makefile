@@ -58,10 +58,13 @@ VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique -Wall -Wno-fata
 
 # The top-level testbench is built with line, branch and cover-point coverage,
 # so make test leaves the data that make coverage reports. COVERAGE=0 gives a
-# plain build for quicker iteration.
+# plain build for quicker iteration. With coverage, Verilator's gate pass took
+# 192 of its 212 seconds in make tb-small, so it is turned off there. The C++
+# came out smaller, and the short tests ran as fast and left the same coverage
+# data, count for count, in both builds.
 COVERAGE ?= 1
 COV_SV := dv/coverage/tbr_cover.vlt dv/coverage/tbr_cover.sv
-TB_COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(COV_SV))
+TB_COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -fno-gate $(COV_SV))
 # The QR, engine and LLR benches are built with line and branch coverage as
 # well, so make coverage can read the data of their runs in make test.
 UNIT_COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)

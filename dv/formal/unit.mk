@@ -10,27 +10,27 @@ SBY ?= sby
 FORMAL_PROOFS := \
 	list_stages_large:tbr_list:stages_large \
 	list_a_large:tbr_list:a_large \
-	list_b_large:tbr_list:b_large \
-	llr_large:tbr_llr:large \
 	srch_small:tbr_srch:small \
-	ing:tbr_ing: \
+	list_b_large:tbr_list:b_large \
 	list_sorted_large:tbr_list:sorted_large \
+	ing:tbr_ing: \
 	cmd_large:tbr_cmd:large \
+	list_leaf_small:tbr_list:leaf_small \
 	srch_large:tbr_srch:large \
-	srch_cover:tbr_srch:cover_small \
+	flow_small:tbr_flow:small \
 	list_sorted_small:tbr_list:sorted_small \
+	srch_cover:tbr_srch:cover_small \
 	list_a_small:tbr_list:a_small \
 	list_b_small:tbr_list:b_small \
-	flow_small:tbr_flow:small \
-	flow_cover:tbr_flow:cover_small \
-	cmd_small:tbr_cmd:small \
 	flow_large:tbr_flow:large \
-	list_leaf_small:tbr_list:leaf_small \
+	cmd_small:tbr_cmd:small \
+	llr_large:tbr_llr:large \
+	flow_cover:tbr_flow:cover_small \
 	egr_large:tbr_egr:large \
+	expand_large:tbr_expand:large \
 	llr_small:tbr_llr:small \
 	disp_large:tbr_disp:large \
 	egr_small:tbr_egr:small \
-	expand_large:tbr_expand:large \
 	disp_small:tbr_disp:small \
 	expand_small:tbr_expand:small \
 	disp_pool_small:tbr_disp_pool:small \
@@ -71,7 +71,9 @@ formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 .PHONY: formal test-formal-sva FORCE
 
 # A proof passes only when sby reports PASS. FAIL, UNKNOWN, ERROR and a
-# timeout all count as failures. Proofs run FORMAL_JOBS at a time.
+# timeout all count as failures. Proofs run FORMAL_JOBS at a time. Each
+# result line gives the wall time and the CPU time of sby and every process
+# it ran, which the shell's times builtin reports once sby has ended.
 formal:
 	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/*.result; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) \
@@ -81,17 +83,21 @@ formal:
 	  else echo "ERROR   $$name (no result)"; status=1; fi; \
 	  grep -q '^PASS' $(BUILD)/formal/$$name.result 2>/dev/null || status=1; \
 	done; \
-	echo "formal: $$(( $$(date +%s) - start ))s with $(FORMAL_JOBS) jobs"; exit $$status
+	cpu=$$(cat $(BUILD)/formal/*.result 2>/dev/null | awk '{ sum += $$5 } END { print sum + 0 }'); \
+	echo "formal: $$(( $$(date +%s) - start ))s with $(FORMAL_JOBS) jobs, $$cpu CPU seconds"; exit $$status
 
 $(BUILD)/formal/%.result: FORCE
 	@t0=$$(date +%s); \
 	(ulimit -t $(FORMAL_TIMEOUT); TMPDIR=/tmp timeout $(FORMAL_WALL_LIMIT) $(SBY) -f -d $(BUILD)/formal/$* \
 	  dv/formal/$(call formal_field,$*,2).sby $(call formal_field,$*,3)) > $(BUILD)/formal/$*.log 2>&1; \
-	rc=$$?; result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -1); \
+	rc=$$?; times > $(BUILD)/formal/$*.times; \
+	cpu=$$(tail -1 $(BUILD)/formal/$*.times | tr 'ms' '  ' | \
+	  awk '{ printf "%d", $$1 * 60 + $$2 + $$3 * 60 + $$4 + 0.5 }'); rm -f $(BUILD)/formal/$*.times; \
+	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -1); \
 	[ -n "$$result" ] || result=ERROR; [ $$rc -eq 124 ] && result=TIMEOUT; \
 	[ $$rc -eq 0 ] || [ "$$result" != PASS ] || result=ERROR; \
-	printf '%-7s %-16s %4ss  (%s)\n' "$$result" "$*" "$$(( $$(date +%s) - t0 ))" \
-	  "$(BUILD)/formal/$*.log" > $@
+	printf '%-7s %-18s %5ss wall %5ss CPU  (%s)\n' "$$result" "$*" "$$(( $$(date +%s) - t0 ))" \
+	  "$$cpu" "$(BUILD)/formal/$*.log" > $@
 
 $(BUILD)/formal/sva/Vtbr_fv_tb: $(FORMAL_TB_SV) $(FORMAL_RTL)
 	@mkdir -p $(BUILD)/formal/sva

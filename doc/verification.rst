@@ -508,10 +508,14 @@ The top-level testbench is built with Verilator line, branch and user
 coverage unless ``COVERAGE=0`` is given, so each short test of ``make test``
 leaves its own data file in ``build/cov/short``. ``make coverage`` runs the
 short tests again only when their data are missing, come from another test
-list, or are older than the RTL, the testbench or the cover points. It then
-builds the QR, engine and LLR benches with coverage, runs them with the
-seeds of their ``make test`` runs, merges all the data and reports each RTL
-file, the total and the cover points of the test plan. The long tests are
+list, or are older than the RTL, the testbench or the cover points. The QR,
+engine and LLR benches are built with coverage too, and each passing run of
+``make test`` keeps its data file, so ``make coverage`` reruns a bench only
+where its data are missing or older than its binary. It then merges the
+data and reports each RTL file, the total and the cover points of the test
+plan. The instrumented top-level builds skip Verilator's gate optimization
+(``-fno-gate``), which took most of Verilator's time on them and leaves the
+same coverage data, point for point. The long tests are
 not run with coverage.
 
 A line counts as hit when a block or branch body containing it ran, and a

@@ -667,3 +667,36 @@ prints them with the total wall time, ``JOBS``, the core count and the sum
 of the CPU times. Because the stages overlap, their wall times add up to
 more than the whole. The CPU sum divided by the core count is a lower bound
 on the wall time of a machine with fewer cores.
+
+The previous version's ``.ci/run`` on a clean clone used about 7,000 CPU
+seconds on 8 cores, of which its log gave 2,191 for the mutant stage, 2,024
+for the unit benches, 1,054 for the proofs and 1,240 for the top-level
+benches. The mutant stage, the proofs and the bench builds have since been
+made cheaper. ``.ci/run`` on a clean clone of this version, pinned to two
+cores (``taskset -c 0,1``, ``JOBS=2``), took 2,415 s (40.3 minutes) and
+4,656 CPU seconds, with 95 passed and 0 failed:
+
+============================================  ==========  ========
+Stage                                         CPU (s)     Wall (s)
+============================================  ==========  ========
+``make lint``                                 28          135
+``make elab``                                 77          297
+``make formal``                               778         1,378
+``make tb-small``                             500         1,437
+``make tb-large``                             792         1,699
+``make test`` (unit benches and top level)    1,388       702
+``make coverage`` (unit benches included)     7           6
+``make mutants``                              1,086       1,423
+============================================  ==========  ========
+
+The stages overlap, so their wall times add up to more than the whole. On two
+cores the large testbench build, which shares the cores with the proofs and
+mutants, and the tests after it form the longest chain.
+
+Measured alone from a clean folder with ``JOBS=2``, the unit benches now take
+441 CPU seconds against 823, because each bench is built once and
+``make coverage`` reuses their data, the mutant stage 921 against 1,382, and
+the proofs 666 against 810. The instrumented top-level builds skip the gate
+optimization since the timed run, which cut ``make tb-small`` from 390 to 147
+CPU seconds and ``make tb-large`` from 628 to 304 in the same kind of
+measurement. ``.ci/run`` has not been timed with that change.

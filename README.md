@@ -97,29 +97,27 @@ the mutant builds and repeated runs cheap.
 
 `doc/implementation.rst` describes the flow targets and their results.
 
-## Release 1.0
+## Results
 
-This release has every feature listed above in RTL, in both builds, tested
-at the top level against the C model, with no known data corruption or
-hang. Its physical sign-off is not complete: several layouts have not
-finished, and the gate-level top-level test has not run on every unit, as
-the list below and the known issues say. The figures below were measured on
-this repository, each with the make target that ran it. Targets are the
-specification's.
+Every feature listed above is in RTL in both builds and tested at the top
+level against the C model, with no known data corruption or hang. The
+physical sign-off is not complete, as the known issues say. Each figure
+below names the make target that measured it, on the RTL of this
+repository unless the row says otherwise. Targets are the specification's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Input rate, large build, both carriers, group 4, pure noise | 0.5 RE/cycle, no backpressure | 0.501 RE/cycle, TREADY never low | `make test` (`perf`, large) |
 | Latency from last input beat to LLRs, large build | 1,024 cycles | worst 564, mean 543 | `make test` (`perf`, large) |
-| Same, one full symbol of 3,276 REs per carrier, irc=1 | 1,024 cycles, no backpressure | worst 579, mean 565, TREADY never low | `make test` (`perf_full +SYMBOLS=1 +IRC=1`, large) |
-| Same, 4 full symbols per carrier, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 573 and 582, mean 555 and 564, TREADY never low | `make test-long` (`perf_full`, large), previous release |
-| Same, SNR stepping from -5 to 40 dB over ten full symbols | 1,024 cycles, no backpressure | worst 587, mean 553, TREADY never low | `make test-long` (`snr_sweep`, large), previous release |
-| Same after an easy stretch followed by noise, both carriers | 1,024 cycles | worst 650 | `make test-long` (`easy_noise_full`), previous release |
-| Engine slots lost while REs waited, and result-buffer waits, 4 full symbols | | 1,513 slots and 203 waits in 26,208 REs | `make test-long` (`perf_full`, large), previous release |
-| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 339 cycles (one full symbol at irc=1: worst 350) | `make test` (`perf`, small) |
-| Same, 4 full symbols, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 343 and 350 cycles, TREADY never low | `make test-long` (`perf_full`, small), previous release |
-| Robustness mix on full symbols, other carrier against a clean run of its own input | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`), previous release |
-| Input stall after a truncated symbol of 1,638 missing REs | the interface specification's bound, 2,225 cycles here | 1,696 cycles | `make test-long` (`robust_full`), previous release |
+| Same, one full symbol of 3,276 REs per carrier, irc=1 | 1,024 cycles, no backpressure | worst 578, mean 565, TREADY never low | `make test` (`perf_full +SYMBOLS=1 +IRC=1`, large) |
+| Same, 4 full symbols per carrier, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 574 and 584, mean 555 and 565, TREADY never low | `make test-long` (`perf_full`, large) |
+| Same, SNR stepping from -5 to 40 dB over ten full symbols | 1,024 cycles, no backpressure | worst 586, mean 553, TREADY never low | `make test-long` (`snr_sweep`, large) |
+| Same after an easy stretch followed by noise, both carriers | 1,024 cycles | worst 647, TREADY never low | `make test-long` (`easy_noise_full`) |
+| Engine slots lost while REs waited, and result-buffer waits, 4 full symbols, irc=0 | | 1,520 slots and 187 waits in 26,208 REs | `make test-long` (`perf_full`, large) |
+| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 339 cycles (one full symbol at irc=1: worst 351) | `make test` (`perf`, small) |
+| Same, 4 full symbols, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 343 and 351 cycles, TREADY never low | `make test-long` (`perf_full`, small) |
+| Robustness mix on full symbols, other carrier against a clean run of its own input | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`) |
+| Input stall after a truncated symbol of 1,638 missing REs | the interface specification's bound, 2,226 cycles here | 1,697 cycles | `make test-long` (`robust_full`) |
 | Head-of-line drain after a long sink stall | | 1.00 RE/cycle | `make test` (`hol_drain`) |
 | 4x4 16-QAM vector error rate at 1e-2 vs exhaustive ML, seeds 1, 2, 3 | within 0.3 dB | 0.18, 0.19, 0.17 dB (60,000 vectors a point) | `make accuracy` |
 | Whitening, 2 layers of 16-QAM with one interferer at 0 to 40 dB above the noise, irc=1 vs float ML on the whitened signal | within 0.3 dB | 0.00 to 0.03 dB (40,000 vectors a point) | `make accuracy` |
@@ -127,49 +125,35 @@ specification's.
 | Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers | | 0.050%, 0.025%, 0 of groups; rank-2 75.7%, 90.5%, 96.9% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
 | tbr_qr latency and rate | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
 | tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 77 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
-| tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,491,159 cells, +1,367 and +1,488 ps, before the CORDIC shifts were rounded | `make synth` (`synth-abstract UNIT=tbr_qr`) |
-| Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +171 and +426 ps, smallest link +605 ps (engine load ready into tbr_disp), on an earlier RTL (see below) | `make synth` |
-| Wall time of the whole-design synthesis and linked timing | well under two hours | 3 hours 27 minutes on a machine loaded about four times over | `make synth` |
+| tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,491,159 cells, +1,367 and +1,488 ps, on an older RTL (see the known issues) | `make synth` (`synth-abstract UNIT=tbr_qr`) |
 | Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
-| Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 9 pass (tbr_cmd, tbr_egr, tbr_disp and the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_pivot, tbr_qr_cordic and tbr_irc_apply_row), 9 not finished, of which tbr_qr_out misses setup by 194.8 ps after global routing | `make pnr UNIT=<unit>` |
+| Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 17 of 18 pass: tbr_cmd, tbr_egr, tbr_disp and tbr_ing whole, and the parts tbr_srch_expand, tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_scale, tbr_qr_pivot, tbr_qr_cordic, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry. tbr_list has no verdict, and the unit shells are not laid out | `make pnr UNIT=<unit>` |
+| Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +171 and +426 ps, smallest link +605 ps, on an older RTL (see the known issues) | `make synth` |
+| Wall time of the whole-design synthesis and linked timing | well under two hours | 3 hours 27 minutes on a machine loaded about four times over, older RTL | `make synth` |
 | Proofs | | 29 pass: 22 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 98.6% lines (3,143 of 3,187), 96.8% branches (870 of 899), 69 of 69 points | `make coverage` |
+| Line and branch coverage, cover points | 90%, every point | 98.6% lines (3,126 of 3,169), 96.9% branches (863 of 891), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
-| `make ci` on this machine | 120 minutes on 2 cores | 65 minutes on 2 cores for an earlier release (`taskset -c 0,1`, JOBS=2, 7,554 CPU seconds). This release: 92 minutes with JOBS=3 on 8 cores shared with layouts and gate-level builds (10,723 CPU seconds; `.ci/run` on a clean clone, 95 passed, 0 failed) | `.ci/run` |
+| `.ci/run` on a clean clone, 2 cores (`taskset -c 0,1`, `JOBS=2`) | 120 minutes, aim 30 | 40.3 minutes and 4,656 CPU seconds, 95 passed, 0 failed (previous version: about 7,000 CPU seconds) | `.ci/run` |
 
-Per-unit synthesis of the large build (`make synth-unit`) passes at the slow
-corner for every unit: tbr_cmd (+237 ps), tbr_ing (+982 ps), tbr_irc
-(+557 ps), tbr_qr (+1,367 ps), tbr_rot (+1,092 ps, before its credits
-and head FIFO were resized), tbr_disp (+115 ps),
-tbr_srch (+229 ps), tbr_llr (+634 ps) and tbr_egr (+302 ps), with the
-reorder, wait and tag buffers on fakeregfile macros.
-
-### What was run and what was not
-
-- `make test-long` ran whole on the previous release, 15 passed and 0 failed in 20 minutes with `JOBS=2`. It has not run on this release, whose rounded CORDIC shifts change the LLRs and whose whitening products take one more cycle, so its figures in the table above are the previous release's. The short-list `perf` and `perf_full` figures were measured on this release.
-- `make synth` ran as one target and passes: every part synthesized, the engine, tbr_qr and tbr_irc entering as timing views made from their own netlists, the other units linked with their real logic, and every link timed at both corners. It read an earlier RTL: before tbr_irc's factor pipeline was cut into parts for layout and its whitening products got operand registers, before the CORDIC shifts of tbr_qr were rounded, and while the head FIFO of tbr_rot had 4 entries. The current tbr_irc, tbr_qr and tbr_rot have not been synthesized in the large build.
-- `make pnr` passes on tbr_cmd, tbr_egr and tbr_disp (second attempt), laid out whole, and on the parts tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_pivot (second run), tbr_qr_cordic (again, with its rounded shifts) and tbr_irc_apply_row (with its operand registers). Units past the 40,000-cell guide are laid out by one copy of each distinct part (`PNR_PARTS_<unit>`, with the parameters of the instance it stands for), because routing takes about an hour per 30,000 cells here: tbr_llr by its leaf and bit, tbr_rot by its row, tbr_srch by its expansion unit and list, tbr_qr by its scaling, pivot, widest CORDIC stage and output stage, and tbr_irc by its widest whitening row, group store, lane half, row root and scale entry. The glue left in each of these units' own modules is not laid out. The second runs of tbr_list, tbr_qr_scale, tbr_qr_out and tbr_irc_lane_half had not finished when this release was cut, paused in detailed routing so that the others could finish, tbr_srch_expand was started again only in the last minutes and stopped in synthesis, and tbr_ing, tbr_irc_buffer, tbr_irc_scale_root and tbr_irc_scale_entry did not run again. None has failed a check of the target, but tbr_qr_out misses setup after global routing (see the known issues).
-- `make gate-check` passes on tbr_cmd, tbr_ing, tbr_rot, tbr_disp, tbr_srch, tbr_llr and tbr_egr, and each of them fails with `GATE_ARGS=+no_reset`, as it must. tbr_irc (1.08 million cells) and tbr_qr are too large to simulate whole here and are checked by parts (`PART=...`), each part with the rest of its unit at RTL level. It passes on the shells of both units, on the factor, first step, lane, row scaling and vector multiplier of tbr_irc, and on the scaling, first step, pivot, CORDIC stage and output stage of tbr_qr. The lane and row scaling were checked again after their arithmetic was cut into smaller modules. The tbr_rot netlist was made with the 4-entry head FIFO.
-- `make gate-smoke` passes on tbr_cmd, tbr_ing, tbr_egr, tbr_disp, tbr_llr and tbr_rot, with our own flop models in place of the platform's, which raced in Verilator. By parts it passes on the shells of tbr_irc and tbr_qr, on every part of tbr_qr, and on every part of tbr_irc with `GATE_TEST="smoke irc_interferer"`, so the whitening path has run at gate level in each part. The tbr_irc parts ran on the RTL before the operand registers of tbr_irc_apply_row, and the tbr_irc shell has run `smoke` only. It has not run on tbr_srch with these flop models (its earlier run stopped at the test time limit, and this release's run did not fit in memory beside the layouts). A build of the top-level bench stops on any flop type that has no model of ours. The whole small-build netlist has not been simulated.
-- `make accuracy` ran on the model of this release.
-- `.ci/run` ran on a clean clone of this release before tbr_qr_cordic's updates were rewritten as one adder each (same function, bit for bit). After that rewrite we ran `make lint`, `make elab`, `make test-qr`, `make test-qr-tiny`, and `smoke`, `irc_interferer` and `random` on both builds, and all passed.
+`doc/implementation.rst` gives the synthesis, layout and gate-level results
+per unit and part, and `doc/verification.rst` the CI time per stage.
 
 ## Known issues
 
-- Layout has not finished on tbr_ing, tbr_srch_expand, tbr_list, tbr_qr_scale, tbr_qr_out, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry, so these have no verdict. tbr_list, tbr_qr_scale, tbr_qr_out and tbr_irc_lane_half have been started twice, tbr_ing more often, and the other four once, and every run was stopped, by a lack of memory, a shutdown of the machine or the end of a release, while other runs shared the machine. After global routing the estimated worst setup slack at the slow corner is +699.3 ps for tbr_qr_scale, +436.4 ps for tbr_list and +714.2 ps for tbr_irc_lane_half. `tbr_list` is 7% past the 40,000-cell guide and is laid out whole with `PNR_MAX_CELLS=45000`. tbr_cmd and tbr_egr were laid out with a hold margin of 10 ps, before it was raised to 30 ps, and were not run again.
-- tbr_qr_out misses setup by 194.8 ps after global routing, on a path from its side-value input through the rank-flag logic to its record output, which has no register inside the part and so gets only the 20% of the period that the port delays leave. Inside tbr_qr the path runs from the side RAM's read port to the output RAM. A register for the side value inside tbr_qr_out would fix the part's timing. It has not been added.
-- tbr_irc and tbr_qr are simulated at gate level by parts only. The tbr_irc parts ran the top-level test on the RTL before the operand registers of tbr_irc_apply_row, and the tbr_irc shell has not run `irc_interferer`. The gate-level top-level test has not run on tbr_srch with the flop models, because its build needs about 9 GB free. Its earlier run, with the platform's flop models, stopped at the test time limit.
-- `make synth` took 3 hours 27 minutes against the aim of well under two hours, on a machine loaded about four times over, with tbr_qr's Yosys run (3 hours 2 minutes) the longest chain. Its time on a quiet machine has not been measured. It read an earlier RTL of tbr_irc, tbr_qr and tbr_rot, as listed above.
+- The layout of `tbr_list` has no verdict. It was stopped for lack of memory before detailed routing, while other layouts ran. `tbr_list` is 7% past the 40,000-cell guide and is laid out whole with `PNR_MAX_CELLS=45000`. Its earlier run estimated +436.4 ps of setup slack at the slow corner after global routing.
+- tbr_srch, tbr_llr, tbr_rot, tbr_qr and tbr_irc are laid out by their parts only. The logic in each unit's own modules lies outside every laid-out part: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the arbitration, pairwise leaf order, best-leaf selection, LLR scaling and packing of tbr_llr, the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the other CORDIC stages of tbr_qr, and the glue of tbr_irc's factor and whitening modules. The layout of each unit as a shell with its parts as hard blocks has not been done, so these paths are timed only by the linked synthesis.
+- `make synth` read an older RTL (tbr_cmd before strobe-less writes became no-ops, tbr_irc before its factor pipeline was cut into parts, tbr_qr before its CORDIC shifts were rounded and its sideband registered, and tbr_rot with a 4-entry head FIFO) and took 3 hours 27 minutes on a machine loaded about four times over, with tbr_qr's Yosys run (3 hours 2 minutes) the longest chain. It has not run on this RTL, and tbr_qr has not been split into blocks that synthesize side by side.
+- tbr_irc and tbr_qr are simulated at gate level by parts only. The tbr_irc parts ran the top-level test on the RTL before the operand registers of `tbr_irc_apply_row`, and the tbr_irc shell has not run `irc_interferer`. The gate-level top-level test has not run on tbr_srch with our flop models.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
-- `.ci/run` took 65 minutes on 2 cores of this machine for an earlier release, inside the 120-minute limit but over the half-hour aim. This release needs 10,723 CPU seconds (9,319 for the previous one), mostly in the mutant stage (49 CPU minutes), the tests (45) and the proofs (35), and it has not been timed on 2 cores.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_pivot bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
-- The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (203 waits over 4 full symbols on both carriers).
+- The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (187 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.
 - The QR bench's forward error bounds for R and G include the conditioning of the rows above, a widening made after seed 55 exceeded the previous bound while the backward error check passed.
 - The engine proofs are bounded (20 cycles in the small build, 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (16 and 12 cycles) and the tbr_ing progress proof (40 cycles, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
-- The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 minutes each against a one-minute guide, mostly in Verilator compilation.
+- The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.
+- `.ci/run` takes 40.3 minutes on 2 cores against the aim of half an hour. The large testbench build and the top-level tests after it form the longest chain. It was timed before the instrumented top-level builds dropped the gate optimization, which saves about 570 CPU seconds, and has not been timed since.
 
 py3gpp 0.6.0 has no 1024-QAM and its soft demodulator covers only QPSK and
 16-QAM, so the single-layer LLR check uses py3gpp's constellation points with

@@ -50,8 +50,8 @@ TB_CFLAGS := -O2 -std=gnu11 -Wall -Iinclude -Idv/model -I$(TB_DIR) \
 # Random initial state everywhere, assertions on. RTL warnings are fatal in
 # lint, where each waiver has its reason, and only logged here. The C side is
 # built by gcc as C into one library, because Verilator would compile it as
-# C++. Output files are not grouped, so a one-line RTL change recompiles one
-# or two files and the compiler cache serves the rest.
+# C++. Output files are not grouped, so that the compiler cache serves the
+# files that a change leaves alone.
 VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique -Wall -Wno-fatal --timing --binary \
 	--timescale 1ns/1ps --output-groups 0 \
 	--build-jobs $(JOBS) -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
@@ -89,8 +89,8 @@ mutants: $(BUILD)/tb/libtbc.a
 # CI
 # The stages run side by side, each into its own log, and every stage runs
 # even when another fails. Coverage reads the data that the test stage leaves.
-# The mutant stage builds its own unmodified copy, without coverage, to fill
-# the compiler cache, so it needs only the C library of the testbench. Each
+# The mutant stage builds its copies without coverage, so it needs only the C
+# library of the testbench. Each
 # stage records its wall time and the CPU time of everything it ran, because
 # their sum over the stages, divided by the core count, bounds the wall time
 # on a smaller machine. The closing line counts the tests and, as failures,

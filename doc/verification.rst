@@ -699,4 +699,7 @@ Measured alone from a clean folder with ``JOBS=2``, the unit benches now take
 the proofs 666 against 810. The instrumented top-level builds skip the gate
 optimization since the timed run, which cut ``make tb-small`` from 390 to 147
 CPU seconds and ``make tb-large`` from 628 to 304 in the same kind of
-measurement. ``.ci/run`` has not been timed with that change.
+measurement. ``.ci/run`` with that change has run on 8 cores only
+(``JOBS=8``), in 544 s and 3,799 CPU seconds, with ``make tb-small`` at 154
+and ``make tb-large`` at 287 CPU seconds and 95 passed, 0 failed. It has not
+been timed on two cores.

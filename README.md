@@ -153,7 +153,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The QR bench's forward error bounds for R and G include the conditioning of the rows above, a widening made after seed 55 exceeded the previous bound while the backward error check passed.
 - The engine proofs are bounded (20 cycles in the small build, 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (16 and 12 cycles) and the tbr_ing progress proof (40 cycles, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.
-- `.ci/run` takes 40.3 minutes on 2 cores against the aim of half an hour. The large testbench build and the top-level tests after it form the longest chain. It was timed before the instrumented top-level builds dropped the gate optimization, which saves about 570 CPU seconds, and has not been timed since.
+- `.ci/run` takes 40.3 minutes on 2 cores against the aim of half an hour. The large testbench build and the top-level tests after it form the longest chain. It was timed before the instrumented top-level builds dropped the gate optimization. With it, `.ci/run` took 3,799 CPU seconds on 8 cores, and it has not been timed on 2 cores.
 
 py3gpp 0.6.0 has no 1024-QAM and its soft demodulator covers only QPSK and
 16-QAM, so the single-layer LLR check uses py3gpp's constellation points with

@@ -70,6 +70,10 @@ TB_COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -fn
 UNIT_COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 UNIT_COV_STAMP := $(BUILD)/unit/coverage.flags
 
+# Children's CPU seconds, user and system, from a file written by the shell's
+# times builtin, rounded to the second
+times_cpu = tail -1 $(1) | tr 'ms' '  ' | awk '{ printf "%d\n", $$1 * 60 + $$2 + $$3 * 60 + $$4 + 0.5 }'
+
 UNIT_TESTS :=
 -include dv/*/unit.mk
 include syn/syn.mk
@@ -131,8 +135,7 @@ ci-tblib:
 $(addprefix ci-,$(CI_STAGES) $(addprefix tb-,$(BUILDS))): ci-%:
 	@t0=$$(date +%s); $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; \
 	echo $$? > $(BUILD)/ci/$*.status; echo $$(( $$(date +%s) - t0 )) > $(BUILD)/ci/$*.time; \
-	times > $(BUILD)/ci/$*.times; tail -1 $(BUILD)/ci/$*.times | tr 'ms' '  ' | \
-	  awk '{ printf "%d\n", $$1 * 60 + $$2 + $$3 * 60 + $$4 + 0.5 }' > $(BUILD)/ci/$*.cpu
+	times > $(BUILD)/ci/$*.times; $(call times_cpu,$(BUILD)/ci/$*.times) > $(BUILD)/ci/$*.cpu
 
 # LINT
 

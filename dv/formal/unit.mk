@@ -91,8 +91,7 @@ $(BUILD)/formal/%.result: FORCE
 	(ulimit -t $(FORMAL_TIMEOUT); TMPDIR=/tmp timeout $(FORMAL_WALL_LIMIT) $(SBY) -f -d $(BUILD)/formal/$* \
 	  dv/formal/$(call formal_field,$*,2).sby $(call formal_field,$*,3)) > $(BUILD)/formal/$*.log 2>&1; \
 	rc=$$?; times > $(BUILD)/formal/$*.times; \
-	cpu=$$(tail -1 $(BUILD)/formal/$*.times | tr 'ms' '  ' | \
-	  awk '{ printf "%d", $$1 * 60 + $$2 + $$3 * 60 + $$4 + 0.5 }'); rm -f $(BUILD)/formal/$*.times; \
+	cpu=$$($(call times_cpu,$(BUILD)/formal/$*.times)); rm -f $(BUILD)/formal/$*.times; \
 	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -1); \
 	[ -n "$$result" ] || result=ERROR; [ $$rc -eq 124 ] && result=TIMEOUT; \
 	[ $$rc -eq 0 ] || [ "$$result" != PASS ] || result=ERROR; \

@@ -30,8 +30,7 @@ verilator=${VERILATOR:-verilator}
 copy_make() {
   local start=$SECONDS status
   timeout 3600 make -C "$dir" --no-print-directory BUILD=build JOBS=1 COVERAGE=0 CC="ccache gcc" \
-    VERILATOR="$verilator -fno-dfg" QR_CC="ccache gcc" IRC_CC="ccache gcc" QR_JOBS=1 IRC_JOBS=1 \
-    LLR_JOBS=1 "$@"
+    VERILATOR="$verilator -fno-dfg" QR_JOBS=1 IRC_JOBS=1 LLR_JOBS=1 "$@"
   status=$?
   build_time=$((build_time + SECONDS - start))
   return $status
@@ -64,13 +63,14 @@ listed_known() {
 # A kill is a failed run whose log shows the failure: a check, an assertion or
 # the cycle watchdog. A wall-clock time-out or a run that stops without either
 # verdict decides nothing.
+failure_lines='^TEST FAILED|Assertion failed|%Fatal'
 verdict() {
   local status=$1 run_log=$2
   if [ "$status" -eq 124 ]; then
     outcome=timeout
   elif [ "$status" -eq 0 ] && grep -qE '^(TEST PASSED|1 passed, 0 failed)' "$run_log"; then
     outcome=passed
-  elif grep -qE '^TEST FAILED|Assertion failed|%Fatal' "$run_log"; then
+  elif grep -qE "$failure_lines" "$run_log"; then
     outcome=failed
   else
     outcome=unclear
@@ -189,7 +189,7 @@ if [ "${1:-}" = --one ]; then
         status=survived
       elif [ $result -eq 124 ]; then
         status=timeout catcher=$test
-      elif grep -qE '^TEST FAILED|Assertion failed|%Fatal' "$log"; then
+      elif grep -qE "$failure_lines" "$log"; then
         status=killed catcher=$test
       else
         status=build
@@ -238,6 +238,7 @@ awk -F'\037' '{
 # target once every first row has. The first ready row in order takes a free job.
 declare -A binary_state priming
 mapfile -t pending < "$out/order"
+first_binaries=$(cut -d $'\037' -f 8 "$out/order" | grep -vx -e - -e '\*' | sort -u)
 running=0
 while [ ${#pending[@]} -gt 0 ] || [ $running -gt 0 ]; do
   waiting=()
@@ -250,7 +251,7 @@ while [ ${#pending[@]} -gt 0 ] || [ $running -gt 0 ]; do
       ready=1
     elif [ "$binary" = '*' ]; then
       ready=1
-      for other in $(cut -d $'\037' -f 8 "$out/order" | grep -vx -e - -e '\*' | sort -u); do
+      for other in $first_binaries; do
         [ "${binary_state[$other]:-}" = done ] || ready=0
       done
     elif [ -z "${binary_state[$binary]:-}" ]; then

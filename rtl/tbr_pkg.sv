@@ -143,11 +143,11 @@ package tbr_pkg;
   // Per-RE flags and position
   typedef struct packed {
     logic [SC_W-1:0]       sc;
-    logic                  last;        // last RE of its symbol
-    logic                  grp_first;   // first non-erased RE of its group
+    logic                  last;       // last RE of its symbol
+    logic                  grp_first;  // first non-erased RE of its group
     logic                  erased;
     logic                  sat;
-    logic [GROUP_ID_W-1:0] group_id;    // running group count, modulo
+    logic [GROUP_ID_W-1:0] group_id;   // running group count, modulo
   } re_pos_t;
 
   // Noise covariance of one group, upper triangle
@@ -157,36 +157,36 @@ package tbr_pkg;
   } cplx_cov_t;
 
   typedef struct packed {
-    logic [IN_ANT-1:0][COV_W-1:0] diag;     // unsigned
-    cplx_cov_t [5:0]              off;      // (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+    logic [IN_ANT-1:0][COV_W-1:0] diag;  // unsigned
+    cplx_cov_t [5:0]              off;   // (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
   } cov_t;
 
   // tbr_ing to tbr_irc, and tbr_irc to tbr_qr
   typedef struct packed {
-    job_t                                job;
-    logic [GROUP_ID_W-1:0]               group_id;
-    cplx16_t [MAX_RX-1:0][MAX_LAYERS-1:0] h;        // h[rx][layer]
-    cov_t                                cov;
-    logic [SIGMA2_W-1:0]                 sigma2;
+    job_t                                 job;
+    logic [GROUP_ID_W-1:0]                group_id;
+    cplx16_t [MAX_RX-1:0][MAX_LAYERS-1:0] h;         // h[rx][layer]
+    cov_t                                 cov;
+    logic [SIGMA2_W-1:0]                  sigma2;
   } grp_rec_t;
 
   // tbr_ing to tbr_irc, and tbr_irc to tbr_rot
   typedef struct packed {
-    job_t                   job;
-    re_pos_t                pos;
-    cplx16_t [MAX_RX-1:0]   y;
+    job_t                 job;
+    re_pos_t              pos;
+    cplx16_t [MAX_RX-1:0] y;
   } re_rec_t;
 
   // tbr_qr to tbr_rot: one sorted decomposition
   typedef struct packed {
     job_t                                       job;
     logic [GROUP_ID_W-1:0]                      group_id;
-    logic signed [MAX_LAYERS-1:0][LAT_W-1:0]    r_diag;  // r_kk, real
-    cplx_lat_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r_off;   // r_off[k][j], used for j > k
-    cplx_lat_t [MAX_LAYERS-1:0][MAX_RX-1:0]     g;       // g[k][rx], rows of the scaled Q1^H
-    logic [G_SHIFT_W-1:0]                       shift;   // group shift e of g
-    logic [MAX_LAYERS-1:0][LAYER_IDX_W-1:0]     perm;    // perm[k]: original layer of position k
-    logic [MAX_LAYERS-1:0]                      rank;    // r_kk below threshold, by position
+    logic signed [MAX_LAYERS-1:0][LAT_W-1:0]    r_diag;    // r_kk, real
+    cplx_lat_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r_off;     // r_off[k][j], used for j > k
+    cplx_lat_t [MAX_LAYERS-1:0][MAX_RX-1:0]     g;         // g[k][rx], rows of the scaled Q1^H
+    logic [G_SHIFT_W-1:0]                       shift;     // group shift e of g
+    logic [MAX_LAYERS-1:0][LAYER_IDX_W-1:0]     perm;      // perm[k]: original layer of position k
+    logic [MAX_LAYERS-1:0]                      rank;      // r_kk below threshold, by position
   } qr_rec_t;
 
   // tbr_rot to tbr_disp: an RE in lattice form with its group's R
@@ -238,12 +238,12 @@ package tbr_pkg;
 
   // An engine's finished search, to tbr_llr
   typedef struct packed {
-    re_tag_t                       tag;
-    logic [LEAF_CNT_W-1:0]         count;
-    leaf_t [LEAF_MAX-1:0]          leaves;  // sorted by approx, then tie
-    logic                          cap_hit;
-    logic [USED_W-1:0]             used;
-    logic [CAP_W-1:0]              cap;
+    re_tag_t               tag;
+    logic [LEAF_CNT_W-1:0] count;
+    leaf_t [LEAF_MAX-1:0]  leaves;   // sorted by approx, then tie
+    logic                  cap_hit;
+    logic [USED_W-1:0]     used;
+    logic [CAP_W-1:0]      cap;
   } result_t;
 
   // tbr_llr to tbr_disp: slots used by a finished RE, for the pool refund
@@ -255,17 +255,17 @@ package tbr_pkg;
 
   // tbr_llr to tbr_egr
   typedef struct packed {
-    re_tag_t                             tag;
-    logic                                cap_hit;
-    logic [LLR_CNT_W-1:0]                nbytes;
-    logic [LLR_BYTES-1:0][LLR_W-1:0]     llr;    // byte 0 first on the stream
+    re_tag_t                         tag;
+    logic                            cap_hit;
+    logic [LLR_CNT_W-1:0]            nbytes;
+    logic [LLR_BYTES-1:0][LLR_W-1:0] llr;      // byte 0 first on the stream
   } llr_rec_t;
 
   // Descriptor queue view, per carrier, oldest entry at index 0
   typedef struct packed {
-    logic [DESC_DEPTH-1:0] valid;
+    logic [DESC_DEPTH-1:0]  valid;
     desc_t [DESC_DEPTH-1:0] entry;
-    logic                  job;     // job index of entry 0
+    logic                   job;    // job index of entry 0
   } desc_view_t;
 
   // RE-level event counts of one carrier in one cycle

@@ -1,16 +1,16 @@
 // One-write one-read RAM wrapper with registered read data.
 module tbr_ram_1r1w #(
-  parameter int WIDTH = 64,
-  parameter int DEPTH = 128,
-  localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int WIDTH  = 64,
+    parameter  int DEPTH  = 128,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_wr_en,
-  input  logic [ADDR_W-1:0] i_wr_addr,
-  input  logic [WIDTH-1:0]  i_wr_data,
-  input  logic              i_rd_en,
-  input  logic [ADDR_W-1:0] i_rd_addr,
-  output logic [WIDTH-1:0]  o_rd_data
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data
 );
 
 `ifdef TBR_ASAP7_MACROS
@@ -25,15 +25,15 @@ module tbr_ram_1r1w #(
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int PAD_WIDTH = COLUMNS * MACRO_WIDTH;
 
-  logic [PAD_WIDTH-1:0]                    wr_data_pad;
-  logic [BANKS-1:0][PAD_WIDTH-1:0]         rd_data_bank;
-  logic [BANK_W-1:0]                       rd_bank_r;
-  logic [ADDR_W+MACRO_ADDR_W:0]            wr_addr_ext;
-  logic [ADDR_W+MACRO_ADDR_W:0]            rd_addr_ext;
-  logic [BANK_W-1:0]                       wr_bank;
-  logic [BANK_W-1:0]                       rd_bank;
-  logic [MACRO_ADDR_W-1:0]                 wr_row;
-  logic [MACRO_ADDR_W-1:0]                 rd_row;
+  logic [        PAD_WIDTH-1:0]                wr_data_pad;
+  logic [            BANKS-1:0][PAD_WIDTH-1:0] rd_data_bank;
+  logic [           BANK_W-1:0]                rd_bank_r;
+  logic [ADDR_W+MACRO_ADDR_W:0]                wr_addr_ext;
+  logic [ADDR_W+MACRO_ADDR_W:0]                rd_addr_ext;
+  logic [           BANK_W-1:0]                wr_bank;
+  logic [           BANK_W-1:0]                rd_bank;
+  logic [     MACRO_ADDR_W-1:0]                wr_row;
+  logic [     MACRO_ADDR_W-1:0]                rd_row;
 
   assign wr_data_pad = PAD_WIDTH'(i_wr_data);
   assign wr_addr_ext = (ADDR_W + MACRO_ADDR_W + 1)'(i_wr_addr);
@@ -55,27 +55,27 @@ module tbr_ram_1r1w #(
 
       if (MACRO_DEPTH == 64) begin : g_64
         fakeregfile_64x64 u_macro (
-          .wclk     (i_clk),
-          .wen_in   (i_wr_en && (wr_bank == BANK_W'(bank))),
-          .waddr_in (wr_row),
-          .wdata_in (wr_data_pad[column*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in ({MACRO_WIDTH{1'b1}}),
-          .rclk     (i_clk),
-          .ren_in   (i_rd_en && (rd_bank == BANK_W'(bank))),
-          .raddr_in (rd_row),
-          .rdata_out(rd_word)
+            .wclk     (i_clk),
+            .wen_in   (i_wr_en && (wr_bank == BANK_W'(bank))),
+            .waddr_in (wr_row),
+            .wdata_in (wr_data_pad[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}}),
+            .rclk     (i_clk),
+            .ren_in   (i_rd_en && (rd_bank == BANK_W'(bank))),
+            .raddr_in (rd_row),
+            .rdata_out(rd_word)
         );
       end else begin : g_128
         fakeregfile_128x64 u_macro (
-          .wclk     (i_clk),
-          .wen_in   (i_wr_en && (wr_bank == BANK_W'(bank))),
-          .waddr_in (wr_row),
-          .wdata_in (wr_data_pad[column*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in ({MACRO_WIDTH{1'b1}}),
-          .rclk     (i_clk),
-          .ren_in   (i_rd_en && (rd_bank == BANK_W'(bank))),
-          .raddr_in (rd_row),
-          .rdata_out(rd_word)
+            .wclk     (i_clk),
+            .wen_in   (i_wr_en && (wr_bank == BANK_W'(bank))),
+            .waddr_in (wr_row),
+            .wdata_in (wr_data_pad[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}}),
+            .rclk     (i_clk),
+            .ren_in   (i_rd_en && (rd_bank == BANK_W'(bank))),
+            .raddr_in (rd_row),
+            .rdata_out(rd_word)
         );
       end
 
@@ -106,8 +106,10 @@ module tbr_ram_1r1w #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_wr_known : assert property (@(posedge i_clk) i_wr_en |-> !$isunknown(i_wr_addr));
-  a_rd_known : assert property (@(posedge i_clk) i_rd_en |-> !$isunknown(i_rd_addr));
+  a_wr_known :
+  assert property (@(posedge i_clk) i_wr_en |-> !$isunknown(i_wr_addr));
+  a_rd_known :
+  assert property (@(posedge i_clk) i_rd_en |-> !$isunknown(i_rd_addr));
 `endif
 
 endmodule

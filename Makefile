@@ -1,5 +1,6 @@
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 YOSYS ?= yosys
 BUILD ?= build
 SHELL := /bin/bash
@@ -82,7 +83,7 @@ CI_STAGES := lint elab formal test coverage mutants
 
 .PHONY: all lint elab test test-top test-long ci clean mutants \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS)) \
-	filelist-check tb ci-tblib $(addprefix ci-,$(CI_STAGES) $(addprefix tb-,$(BUILDS)))
+	filelist-check format-check tb ci-tblib $(addprefix ci-,$(CI_STAGES) $(addprefix tb-,$(BUILDS)))
 
 all: ci
 
@@ -140,7 +141,7 @@ $(addprefix ci-,$(CI_STAGES) $(addprefix tb-,$(BUILDS))): ci-%:
 # LINT
 
 lint:
-	@status=0; for target in filelist-check $(addprefix lint-,$(BUILDS)); do \
+	@status=0; for target in filelist-check format-check $(addprefix lint-,$(BUILDS)); do \
 	  $(MAKE) --no-print-directory $$target || status=1; \
 	done; exit $$status
 
@@ -152,6 +153,11 @@ filelist-check:
 	for b in $(BUILDS); do for f in $$(grep -v '^+' rtl/tbr_$$b.f); do \
 	  [ -f "$$f" ] || { echo "rtl/tbr_$$b.f names $$f, which does not exist"; fail=1; }; \
 	done; done; exit $$fail
+
+format-check:
+	@fail=0; for f in $(RTL); do \
+	  $(VERIBLE_FORMAT) --verify $$f > /dev/null 2>&1 || { echo "$$f differs from $(VERIBLE_FORMAT)"; fail=1; }; \
+	done; [ $$fail -eq 0 ] && echo "format-check: clean"; exit $$fail
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@status=0; \

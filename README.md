@@ -81,7 +81,7 @@ the mutant builds and repeated runs cheap.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, and every RTL file as `verible-verilog-format` writes it |
 | `make test` | Unit benches, model self-tests, the py3gpp check, the SVA twins of the proofs and the top-level tests of both builds |
 | `make elab` | Yosys reads both builds and fails on a latch, undriven or multiply driven net, or a loop inside a module |
 | `make test-long` | Full-symbol line-rate, SNR sweep, robustness and long random runs |

@@ -68,10 +68,10 @@ carrier per OFDM symbol over APB4. Everything runs on one 368.64 MHz clock.
 The test command is `make ci`. It runs `make lint`, `make elab`,
 `make formal`, `make test`, `make coverage` and `make mutants` side by side,
 each into its own log in `build/ci`, prints the logs and ends with the line
-`N passed, N failed`. `.ci/run` installs what is missing (gcc, make, ccache,
-pip, py3gpp and NumPy) and then runs it. Verilator 5.052, slang, Yosys with
-read_slang, Verible and SymbiYosys must be on PATH. py3gpp 0.6.0 and NumPy
-come from PyPI.
+`N passed, N failed`. `.ci/run` installs what is missing (gcc, make, ccache
+and pip from the distribution, py3gpp 0.6.0 and NumPy from PyPI) and then
+runs it. Verilator 5.052, slang, Yosys with read_slang, Verible, SymbiYosys
+and the solvers Yices, Bitwuzla and Boolector must be on PATH.
 
 `JOBS` defaults to the number of cores, capped at one job per 3 GB of
 memory. The top-level testbench is built with coverage, so `make test` leaves

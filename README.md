@@ -54,7 +54,7 @@ carrier per OFDM symbol over APB4. Everything runs on one 368.64 MHz clock.
 |---|---|
 | `rtl/` | SystemVerilog RTL, one module per file, file lists `tbr_large.f` and `tbr_small.f`. `rtl/gen/` holds the generator of the one generated constant table |
 | `include/tbr_regs.h` | Register header for software |
-| `doc/` | `interface.rst` (ports, registers, streams), `design.rst` with one note per unit, `design_review.rst`, `testplan.rst`, `verification.rst`, `implementation.rst` |
+| `doc/` | `interface.rst` (ports, registers, streams), `design.rst` (units and records) with the unit notes `frontend.rst`, `whitening.rst`, `qr.rst`, `dispatch.rst`, `search.rst` and `llr.rst`, then `design_review.rst`, `testplan.rst`, `verification.rst` and `implementation.rst` |
 | `dv/model/` | Bit-accurate C reference model with its DPI entry points |
 | `dv/tb/` | Top-level testbench, tests and stimulus generator |
 | `dv/qr/`, `dv/irc/`, `dv/srch/`, `dv/llr/` | Unit testbenches |
@@ -99,11 +99,13 @@ the mutant builds and repeated runs cheap.
 
 ## Results
 
-Every feature listed above is in RTL in both builds and tested at the top
-level against the C model, with no known data corruption or hang. The
+Every feature listed above is in RTL and tested at the top level against the
+C model, in each build within its sizes (the small build has one carrier and
+no 1024-QAM), with no known data corruption or hang. The
 physical sign-off is not complete, as the known issues say. Each figure
 below names the make target that measured it, on the RTL of this
-repository unless the row says otherwise. Targets are the specification's.
+repository unless the row says otherwise. Targets were set before the
+measurements and are not changed from results.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -114,7 +116,7 @@ repository unless the row says otherwise. Targets are the specification's.
 | Same, SNR stepping from -5 to 40 dB over ten full symbols | 1,024 cycles, no backpressure | worst 586, mean 553, TREADY never low | `make test-long` (`snr_sweep`, large) |
 | Same after an easy stretch followed by noise, both carriers | 1,024 cycles | worst 647, TREADY never low | `make test-long` (`easy_noise_full`) |
 | Engine slots lost while REs waited, and result-buffer waits, 4 full symbols, irc=0 | | 1,520 slots and 187 waits in 26,208 REs | `make test-long` (`perf_full`, large) |
-| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 339 cycles (one full symbol at irc=1: worst 351) | `make test` (`perf`, small) |
+| Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 339 cycles (one full symbol at irc=1: worst 351) | `make test` (`perf`, small, and `perf_full +SYMBOLS=1 +IRC=1`, small) |
 | Same, 4 full symbols, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 343 and 351 cycles, TREADY never low | `make test-long` (`perf_full`, small) |
 | Robustness mix on full symbols, other carrier against a clean run of its own input | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`) |
 | Input stall after a truncated symbol of 1,638 missing REs | the interface specification's bound, 2,226 cycles here | 1,697 cycles | `make test-long` (`robust_full`) |
@@ -131,7 +133,7 @@ repository unless the row says otherwise. Targets are the specification's.
 | Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 17 of 18 pass: tbr_cmd, tbr_egr, tbr_disp and tbr_ing whole, and the parts tbr_srch_expand, tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_scale, tbr_qr_pivot, tbr_qr_cordic, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry. tbr_list has no verdict, and the unit shells are not laid out | `make pnr UNIT=<unit>` |
 | Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +171 and +426 ps, smallest link +605 ps, on an older RTL (see the known issues) | `make synth` |
 | Wall time of the whole-design synthesis and linked timing | well under two hours | 3 hours 27 minutes on a machine loaded about four times over, older RTL | `make synth` |
-| Proofs | | 29 pass: 22 unbounded, 5 bounded (engine 20 and 16 cycles, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
+| Proofs | | 29 pass: 19 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
 | Line and branch coverage, cover points | 90%, every point | 98.6% lines (3,126 of 3,169), 96.9% branches (863 of 891), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
 | `.ci/run` on a clean clone, 2 cores (`taskset -c 0,1`, `JOBS=2`) | 120 minutes, aim 30 | 40.3 minutes and 4,656 CPU seconds, 95 passed, 0 failed (previous version: about 7,000 CPU seconds) | `.ci/run` |
@@ -152,6 +154,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.
 - The QR bench's forward error bounds for R and G include the conditioning of the rows above, a widening made after seed 55 exceeded the previous bound while the backward error check passed.
 - The engine proofs are bounded (20 cycles in the small build, 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (16 and 12 cycles) and the tbr_ing progress proof (40 cycles, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
+- The SVA copies of the proofs run in Verilator in the small build only, so the large build's properties (the two-carrier abort cases of tbr_disp with tbr_egr among them) are checked by the proofs alone.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.
 - `.ci/run` takes 40.3 minutes on 2 cores against the aim of half an hour. The large testbench build and the top-level tests after it form the longest chain. It was timed before the instrumented top-level builds dropped the gate optimization. With it, `.ci/run` took 3,799 CPU seconds on 8 cores, and it has not been timed on 2 cores.
 

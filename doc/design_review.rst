@@ -23,8 +23,9 @@ plan, and the plan was changed as the table says.
      - high
      - Slice by comparing the residual with thresholds 2k r_nn formed by
        shift-and-add. Stage plan in the search note.
-     - ``make synth-engine`` (engine loop timing), engine bench rate check
-       (``make test-srch``)
+     - Engine bench rate check (``make test-srch``). The loop's slack is
+       read from ``make synth-engine`` and ``make place-engine``, which
+       print it and do not fail on it.
    * - R2
      - Two full symbols of 3,276 REs on one carrier with reorder slots
        numbered within the symbol: the slot index restarts at 0 while the
@@ -97,8 +98,9 @@ plan, and the plan was changed as the table says.
        in single-port banks.
      - medium
      - Reorder buffers on 1R1W register-file macros.
-     - Top-level test ``hol_drain``, ``make gate-check UNIT=tbr_egr`` (small
-       build, reorder buffer on fakeregfile macros)
+     - Top-level test ``hol_drain``. ``make synth-unit UNIT=tbr_egr`` and
+       ``make pnr UNIT=tbr_egr`` fail if the reorder buffer is not on macros
+       (``MACRO_OWNERS_tbr_egr``).
    * - S1
      - Carrier 0's last RE beat lacks TLAST (or carrier 0 is aborted with
        its source stopped mid-packet) and the drop that waits for TLAST

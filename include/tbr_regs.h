@@ -1,4 +1,3 @@
-/* Tiburon-MIMO register map. */
 #ifndef TBR_REGS_H
 #define TBR_REGS_H
 

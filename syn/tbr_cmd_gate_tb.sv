@@ -1,4 +1,3 @@
-// Gate-level reset check of the tbr_cmd netlist.
 `timescale 1ns / 1ps
 module tbr_cmd_gate_tb;
   import tbr_pkg::*;

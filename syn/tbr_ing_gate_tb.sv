@@ -1,4 +1,3 @@
-// Gate-level reset check of the tbr_ing netlist.
 `timescale 1ns / 1ps
 module tbr_ing_gate_tb;
   import tbr_pkg::*;

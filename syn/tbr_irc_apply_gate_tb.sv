@@ -1,4 +1,3 @@
-// Gate-level reset check of the tbr_irc_apply netlist.
 `timescale 1ns / 1ps
 module tbr_irc_apply_gate_tb #(
     parameter int SIDE_W = 1

@@ -1,4 +1,3 @@
-// Gate-level reset check of the tbr_irc_lane netlist.
 `timescale 1ns / 1ps
 module tbr_irc_lane_gate_tb;
   // Sizes of the whitening package

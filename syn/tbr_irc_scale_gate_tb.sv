@@ -1,4 +1,3 @@
-// Gate-level reset check of the tbr_irc_scale netlist.
 `timescale 1ns / 1ps
 module tbr_irc_scale_gate_tb;
   import tbr_pkg::*;

@@ -1,4 +1,3 @@
-// Gate-level reset check of the tbr_irc_step netlist.
 `timescale 1ns / 1ps
 module tbr_irc_step_gate_tb #(
     parameter int STEP = 0

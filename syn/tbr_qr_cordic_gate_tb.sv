@@ -1,4 +1,3 @@
-// Gate-level reset check of the tbr_qr_cordic netlist.
 `timescale 1ns / 1ps
 module tbr_qr_cordic_gate_tb #(
     // The netlist's own parameters, of which the testbench uses the sizes

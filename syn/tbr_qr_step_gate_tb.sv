@@ -1,4 +1,3 @@
-// Gate-level reset check of the tbr_qr_step netlist.
 `timescale 1ns / 1ps
 module tbr_qr_step_gate_tb #(
     parameter int STEP = 0

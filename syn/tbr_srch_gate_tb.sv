@@ -1,4 +1,3 @@
-// Gate-level reset check of the tbr_srch netlist.
 `timescale 1ns / 1ps
 module tbr_srch_gate_tb;
   import tbr_pkg::*;

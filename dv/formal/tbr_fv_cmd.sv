@@ -1,4 +1,3 @@
-// Descriptor queue harness: APB4 protocol and in-order pops around tbr_cmd.
 module tbr_fv_cmd
   import tbr_pkg::*;
 (

@@ -1,4 +1,3 @@
-// Checker bound into tbr_cmd: every accepted push leaves once and in order.
 module tbr_fv_cmd_check
   import tbr_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// Checker bound into tbr_cmd: every counter saturates, holds and clears on a write with a strobe set.
 module tbr_fv_cmd_count
   import tbr_pkg::*;
 #(

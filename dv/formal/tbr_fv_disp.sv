@@ -1,4 +1,3 @@
-// Engine loading harness: each RE leaving the load stage goes to one ready engine or the bypass.
 module tbr_fv_disp
   import tbr_pkg::*;
 (

@@ -1,4 +1,3 @@
-// Reorder slot harness: a slot is never handed out while an earlier RE still holds it.
 module tbr_fv_disp_pool
   import tbr_pkg::*;
 #(

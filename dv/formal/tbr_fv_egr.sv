@@ -1,4 +1,3 @@
-// Output stream harness: AXI4-Stream hold rules on tbr_egr under random backpressure.
 module tbr_fv_egr
   import tbr_pkg::*;
 (

@@ -1,4 +1,3 @@
-// Expansion harness: no child's approximate metric falls below its parent's.
 module tbr_fv_expand
   import tbr_pkg::*, tbr_srch_pkg::*;
 (

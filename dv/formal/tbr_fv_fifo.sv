@@ -1,4 +1,3 @@
-// Ordering harness for the flop FIFO: a tracked entry leaves intact and in its turn.
 module tbr_fv_fifo #(
     parameter  int WIDTH = 4,
     parameter  int DEPTH = 4,

@@ -1,4 +1,3 @@
-// Dispatch and egress harness: the engines and tbr_llr become a channel that completes REs in any order.
 module tbr_fv_flow
   import tbr_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// Input stream harness: TREADY returns within a bound while both record outputs are ready.
 module tbr_fv_ing
   import tbr_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// Merge harness: tbr_list with every input free and children sorted as tbr_srch_expand gives them.
 module tbr_fv_list
   import tbr_pkg::*, tbr_srch_pkg::*;
 (

@@ -1,4 +1,3 @@
-// Checker bound into tbr_list: each merge keeps its list sorted and loses only the evicted tail.
 module tbr_fv_list_check
   import tbr_pkg::*, tbr_srch_pkg::*;
 #(

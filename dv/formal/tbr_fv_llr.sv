@@ -1,4 +1,3 @@
-// Harness around tbr_llr with free engine results, bypass and output ready.
 module tbr_fv_llr
   import tbr_pkg::*;
 (

@@ -1,4 +1,3 @@
-// Fairness checker bound into tbr_llr: a held request waits for at most NUM_ENGINES transfers.
 module tbr_fv_llr_arb
   import tbr_pkg::*;
 #(

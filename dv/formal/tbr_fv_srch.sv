@@ -1,4 +1,3 @@
-// Engine harness: thread bound, pre-decision and job accounting around one tbr_srch.
 module tbr_fv_srch
   import tbr_pkg::*, tbr_srch_pkg::*;
 #(

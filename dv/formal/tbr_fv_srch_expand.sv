@@ -1,4 +1,3 @@
-// Expansion stand-in for the engine proofs: real depth, leaves and child order, any increments.
 module tbr_srch_expand
   import tbr_pkg::*, tbr_srch_pkg::*;
 (

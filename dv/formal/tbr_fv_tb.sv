@@ -1,4 +1,3 @@
-// Random-stimulus bench that runs the formal harnesses with their concurrent SVA twins.
 module tbr_fv_tb;
   import tbr_pkg::*, tbr_srch_pkg::*;
 

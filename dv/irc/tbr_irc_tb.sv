@@ -1,4 +1,3 @@
-// Unit testbench of tbr_irc against floating-point whitening and the reference model.
 module tbr_irc_tb;
   import tbr_pkg::*;
 

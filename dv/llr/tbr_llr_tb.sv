@@ -1,4 +1,3 @@
-// Unit testbench of tbr_llr against the reference model.
 module tbr_llr_tb;
   import tbr_pkg::*;
 

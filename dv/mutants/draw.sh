@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Draws mutant lines from the unit RTL and appends rows to mutants.tsv.
-# Usage: dv/mutants/draw.sh COUNT SEED
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:?count}

@@ -1,13 +1,4 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/equiv.sh ID [DEPTH]
-#
-# Proves a mutated unit equivalent to the original in both builds with
-# Yosys's equivalence passes (equiv_simple, then equiv_induct, DEPTH cycles,
-# 4 by default). The signal that the mutated line assigns is left unmatched,
-# because it is the one expected to differ, so a changed reset value or
-# default is proved through the logic that reads it. Merging the cells that
-# gold and gate share before the SAT passes cuts the proof of a large unit to
-# a fifth, because most signals are then one net on both sides.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 id=${1:?id}
@@ -22,6 +13,8 @@ mkdir -p "$dir/gate"
 cp "$file" "$dir/gate/"
 python3 dv/mutants/mutate.py "$dir/gate/$(basename "$file")" "$line" "$text" "$old" "$new" > /dev/null ||
   { echo "$id: line gone"; exit 2; }
+# The signal that the mutated line assigns is expected to differ, so it is
+# left unmatched and proved through the logic that reads it.
 echo "$text" | sed -E 's/^(assign[[:space:]]+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/' > "$dir/unmatched.txt"
 
 status=0

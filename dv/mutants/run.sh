@@ -1,13 +1,4 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/run.sh [-j JOBS] [ID ...]    (every row when no ID is given)
-#
-# The test of a row is one of:
-#   top:NAME[.BUILD][,NAME...]   top-level tests, small build where it has them
-#   bench:UNIT/BUILD[:ARGS]      one run of a unit bench (bench:qr/small:+seed=1), where
-#                                formal/sva is the bench of the proofs' SVA twins
-#   suite:top-small              the small build's tests, until one fails
-#   equiv[:DEPTH]                an equivalence proof by dv/mutants/equiv.sh
-#   TARGET                       any make target (test-qr)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD

@@ -1,4 +1,3 @@
-// Unit testbench of tbr_qr and tbr_rot against the reference model and a float QR.
 module tbr_qr_tb;
   import tbr_pkg::*;
 

@@ -1,4 +1,3 @@
-// Unit testbench of one search engine against the reference model.
 module tbr_srch_tb;
   import tbr_pkg::*;
 

@@ -210,6 +210,7 @@ module tbr_irc
     end
   end
 
+  // o_count is left open because the writer needs only o_ready.
   /* verilator lint_off PINCONNECTEMPTY */
   tbr_fifo #(
       .WIDTH($bits(grp_rec_t)),
@@ -243,6 +244,7 @@ module tbr_irc
   // FACTORS FOR THE RE SIDE
   logic factor_pop;
 
+  // o_count is left open because the writer needs only o_ready.
   /* verilator lint_off PINCONNECTEMPTY */
   tbr_fifo #(
       .WIDTH($bits(factor_t)),
@@ -341,6 +343,7 @@ module tbr_irc
     re_out.y = re_out_y;
   end
 
+  // o_count is left open because the writer needs only o_ready.
   /* verilator lint_off PINCONNECTEMPTY */
   tbr_fifo #(
       .WIDTH($bits(re_rec_t)),

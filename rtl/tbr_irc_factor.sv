@@ -212,6 +212,7 @@ module tbr_irc_factor
       .o_factor(result)
   );
 
+  // o_count is left open because the writer needs only o_ready.
   /* verilator lint_off PINCONNECTEMPTY */
   tbr_fifo #(
       .WIDTH($bits(factor_out_t)),

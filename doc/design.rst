@@ -6,18 +6,7 @@ group into a noise-normalized triangular problem, and many small search
 engines run the modified Dijkstra search of Kim and Park ("Implementation of
 a High-throughput and Area-efficient MIMO Detector Based on Modified
 Dijkstra's Search", Sections III and IV) side by side, one RE per thread. Each
-RE's leaf list becomes max-log LLRs. This note gives the units, the records
-between them and the number formats they share. The algorithm of each unit is
-specified exactly, bit for bit, in its own note:
-
-* ``doc/frontend.rst``: tbr_cmd and tbr_ing
-* ``doc/whitening.rst``: tbr_irc
-* ``doc/qr.rst``: tbr_qr and tbr_rot
-* ``doc/search.rst``: tbr_srch and tbr_list
-* ``doc/dispatch.rst``: tbr_disp and tbr_egr
-* ``doc/llr.rst``: tbr_llr
-
-The ports, registers and stream formats are in ``doc/interface.rst``.
+RE's leaf list becomes max-log LLRs.
 
 Units
 -----
@@ -50,6 +39,17 @@ tbr_list   Lists A, B, E and the leaf list with bitonic merges       inside the 
 tbr_llr    Exact ML rescoring and max-log LLRs                       1 RE/cycle
 tbr_egr    Reorder buffer per carrier, output packing                1 beat/cycle
 =========  ========================================================  ===============
+
+The algorithm of each unit is specified bit for bit in its own note:
+
+* ``doc/frontend.rst``: tbr_cmd and tbr_ing
+* ``doc/whitening.rst``: tbr_irc
+* ``doc/qr.rst``: tbr_qr and tbr_rot
+* ``doc/search.rst``: tbr_srch and tbr_list
+* ``doc/dispatch.rst``: tbr_disp and tbr_egr
+* ``doc/llr.rst``: tbr_llr
+
+The ports, registers and stream formats are in ``doc/interface.rst``.
 
 Every connection is a valid/ready handshake carrying one record of
 ``tbr_pkg``. A record moves when valid and ready are both high. A sender never

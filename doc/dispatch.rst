@@ -10,8 +10,7 @@ reorder slots: tbr_disp allocates a slot to every RE it lets through, and
 tbr_egr frees it once the RE has left the block.
 
 The cap of an RE depends only on its own carrier's data, never on timing, so
-the reference model can compute it from the order of the REs alone. This
-note gives the rules exactly enough for that.
+the reference model can compute it from the order of the REs alone.
 
 Expansion pool
 --------------

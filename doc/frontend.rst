@@ -6,8 +6,6 @@ and queues descriptors, keeps the abort epochs, the counters and the
 interrupt. tbr_ing parses the input stream against the queued descriptors and
 turns it into group and RE records for tbr_irc. The register map, the stream
 formats, the reject table and the framing rules are in the interface note.
-These notes add the timing and the decisions a reference model or a testbench
-needs beyond it.
 
 Register slave
 --------------

@@ -3,10 +3,8 @@ Tiburon-MIMO interface
 
 Tiburon-MIMO is controlled through an APB4 slave, receives symbols on a 256-bit
 AXI4-Stream and returns 8-bit LLRs on a second 256-bit AXI4-Stream. Everything
-runs on one clock (368.64 MHz) with one synchronous active-low reset. This note
-specifies what is seen at the ports, and is complete enough to build a
-testbench and a reference model from. The numerical content of the LLRs is
-specified in the design note.
+runs on one clock (368.64 MHz) with one synchronous active-low reset. The
+numerical content of the LLRs is specified in the design note.
 
 Two builds share one source. The large build (``rtl/tbr_large.f``) has two
 carriers, 4 layers and 1024-QAM. The small build (``rtl/tbr_small.f``) has one
@@ -46,24 +44,6 @@ Port               Dir   Width    Description
 ``o_irq``          out   1        Interrupt, level, active high
 =================  ====  =======  =====================================================
 
-Reset
------
-
-There is one clock domain, so a reset always resets the whole block. From
-the first rising clock edge with ``i_rst_n`` low until ``i_rst_n`` rises,
-``o_s_tready``, ``o_pready``, ``o_m_tvalid`` and ``o_irq`` are low, and no
-transfer is accepted on any port. Reset clears every register
-to the value given in the register map, empties both descriptor queues, sets
-both abort epochs to zero and discards every job, RE and output beat in
-flight. No abort beat is sent for an output packet cut by reset.
-
-The block accepts traffic in the first cycle after ``i_rst_n`` rises. An APB
-access that starts in that cycle completes normally, and ``o_s_tready`` is
-high in that cycle, so an input beat presented then is accepted. Because the
-input parser starts with no open packet, beats that continue a packet cut by
-the reset are dropped up to and including their TLAST and counted once in the
-block framing counter. A header beat always starts a new packet.
-
 Register map
 ------------
 
@@ -100,10 +80,21 @@ Offset   Name             Access  Reset       Fields
 0x018    ``CNT_BLOCK``    WC      0           Block framing errors
 =======  ===============  ======  ==========  ==============================================
 
-``BUILD`` fields: ``[7:0]`` engines, ``[10:8]`` maximum layers, ``[15:12]``
-maximum bits per QAM symbol, ``[17:16]`` carriers, ``[22:18]`` leaf list
-maximum, ``[27:24]`` length of lists A and B, ``[31:28]`` build (0 large, 1
-small). The large build reads 0x0A42_A410 and the small build 0x1621_8204.
+``BUILD`` has these fields:
+
+===========  ==========================================
+Bits         Field
+===========  ==========================================
+``[7:0]``    Engines
+``[10:8]``   Maximum layers
+``[15:12]``  Maximum bits per QAM symbol
+``[17:16]``  Carriers
+``[22:18]``  Leaf list maximum
+``[27:24]``  Length of lists A and B
+``[31:28]``  Build, 0 large and 1 small
+===========  ==========================================
+
+The large build reads 0x0A42_A410 and the small build 0x1621_8204.
 
 ``IRQ_STATUS`` has seven causes per carrier at bits ``[8c+6:8c]`` and the
 block framing cause at bit 16:
@@ -229,10 +220,17 @@ Kind   Name          Content
 3      RE            Two REs
 =====  ============  ===============================================
 
-Header beat fields: ``[0]`` carrier, ``[7:4]`` symbol, ``[11:8]`` block
-exponent e (0 to 15), ``[63:32]`` noise variance sigma squared as an unsigned
-32-bit number. The noise variance is used only when irc=0. Other bits are
-ignored.
+The header beat has these fields, and its other bits are ignored:
+
+===========  ==============================================================
+Bits         Field
+===========  ==============================================================
+``[0]``      Carrier
+``[7:4]``    Symbol
+``[11:8]``   Block exponent e, 0 to 15
+``[63:32]``  Noise variance sigma squared, unsigned 32-bit, used only when
+             irc=0
+===========  ==============================================================
 
 The block scales the received samples of the symbol by 2^e, saturating to
 16 bits. The channel, the noise variance and the covariance are not scaled.
@@ -240,28 +238,40 @@ The noise variance and the covariance are given in units of the squared LSB
 of the scaled samples.
 
 A group with g REs consists of two channel beats, then two covariance beats
-when irc=1, then ceil(g/2) RE beats.
+when irc=1, then ceil(g/2) RE beats. A complex sample of H or of an RE is a
+32-bit word with 16-bit two's complement I in the low half and Q in the high
+half. The two channel beats form one 512-bit word, first beat low. Each
+off-diagonal covariance entry is a 64-bit field with the 32-bit two's
+complement real part low and the imaginary part high.
 
-* Channel beats hold h[r][l] for receive antenna r and layer l, 0 to 3 each,
-  as 16-bit two's complement I (low half) and Q (high half) of a 32-bit word.
-  Word k = 4r + l sits at bits ``[32k+31:32k]`` of the 512-bit concatenation
-  of the two beats, first beat low. Rows and columns beyond rx and layers are
-  ignored.
-* Covariance beats hold the upper triangle of the 4x4 Hermitian noise
-  covariance. The first beat holds the diagonal d0 to d3 as unsigned 32-bit
-  words at ``[31:0]`` to ``[127:96]``, then the off-diagonal entries (0,1)
-  and (0,2). The second beat holds (0,3), (1,2), (1,3) and (2,3). Each
-  off-diagonal entry is a 64-bit field with the 32-bit two's complement real
-  part low and the imaginary part high. Entries beyond rx are ignored. Entry
-  (i,j) above the diagonal (i < j) carries E[n_i conj(n_j)], where n_i is the
-  noise in the received sample of antenna i, and the entry below the diagonal
-  is its conjugate.
-* RE beats hold two REs, the first at ``[127:0]``. An RE holds the received
-  sample of antenna r at ``[32r+31:32r]``, I low and Q high, 16-bit two's
-  complement. The last RE beat of a group with odd g carries one RE, and its
-  upper half is ignored.
+=============  ==================  =============================================
+Beat           Bits                Content
+=============  ==================  =============================================
+Channel        ``[32k+31:32k]``    h[r][l] for receive antenna r and layer l, 0
+                                   to 3 each, with k = 4r + l, counted over
+                                   both beats
+Covariance 1   ``[31:0]``          d0, unsigned 32-bit
+Covariance 1   ``[63:32]``         d1, unsigned 32-bit
+Covariance 1   ``[95:64]``         d2, unsigned 32-bit
+Covariance 1   ``[127:96]``        d3, unsigned 32-bit
+Covariance 1   ``[191:128]``       Entry (0,1)
+Covariance 1   ``[255:192]``       Entry (0,2)
+Covariance 2   ``[63:0]``          Entry (0,3)
+Covariance 2   ``[127:64]``        Entry (1,2)
+Covariance 2   ``[191:128]``       Entry (1,3)
+Covariance 2   ``[255:192]``       Entry (2,3)
+RE             ``[127:0]``         First RE
+RE             ``[255:128]``       Second RE
+Within an RE   ``[32r+31:32r]``    Received sample of antenna r
+=============  ==================  =============================================
 
-Each received sample is scaled by 2 to the power e and saturated to 16 bits.
+Rows and columns of H beyond rx and layers, and covariance entries beyond rx,
+are ignored. The covariance beats hold the upper triangle of the 4x4
+Hermitian noise covariance. Entry (i,j) above the diagonal (i < j) carries
+E[n_i conj(n_j)], where n_i is the noise in the received sample of antenna i,
+and the entry below the diagonal is its conjugate. The last RE beat of a
+group with odd g carries one RE, and its upper half is ignored.
+
 An RE is saturated when any I or Q sample of its first rx antennas equals
 -32768 or +32767 at the input or saturates in the scaling. Saturated REs are
 counted when they leave the block and their LLRs are attenuated.
@@ -466,3 +476,21 @@ Ordering and collisions
   counted.
 * Output beats of different carriers are in free order. Within a carrier the
   order is fixed as above.
+
+Reset
+-----
+
+There is one clock domain, so a reset always resets the whole block. From
+the first rising clock edge with ``i_rst_n`` low until ``i_rst_n`` rises,
+``o_s_tready``, ``o_pready``, ``o_m_tvalid`` and ``o_irq`` are low, and no
+transfer is accepted on any port. Reset clears every register
+to the value given in the register map, empties both descriptor queues, sets
+both abort epochs to zero and discards every job, RE and output beat in
+flight. No abort beat is sent for an output packet cut by reset.
+
+The block accepts traffic in the first cycle after ``i_rst_n`` rises. An APB
+access that starts in that cycle completes normally, and ``o_s_tready`` is
+high in that cycle, so an input beat presented then is accepted. Because the
+input parser starts with no open packet, beats that continue a packet cut by
+the reset are dropped up to and including their TLAST and counted once in the
+block framing counter. A header beat always starts a new packet.

@@ -14,10 +14,10 @@ Transfer timing
 ~~~~~~~~~~~~~~~
 
 tbr_cmd decodes the address in the setup phase and registers the decode.
-Every access except a write to ``PUSH`` has ``PREADY`` high in its first
-access-phase cycle. A write to ``PUSH`` holds ``PREADY`` low for exactly 12
-access-phase cycles and completes in the 13th. ``PREADY`` and ``PSLVERR`` are
-low outside the access phase.
+Every access except a write to ``PUSH`` with a ``PSTRB`` bit set has
+``PREADY`` high in its first access-phase cycle. Such a write holds
+``PREADY`` low for 12 access-phase cycles and completes in the 13th.
+``PREADY`` and ``PSLVERR`` are low outside the access phase.
 
 * A read returns the register as it stands in the completing cycle, so it
   does not yet include that cycle's events.

@@ -344,9 +344,9 @@ Results
 
 Measured with ``make test-irc`` (seeds 1 and 2) in Verilator 5.052 with
 assertions on. Each run checks 1,250 groups and about 5,000 REs. Seeds 3 to
-8 were run by hand with the same outcome. Every group, flag and RE also
-matched the reference model's tbr_irc functions bit for bit in both builds
-with seeds 1 to 8 and ``IRC_MODEL=1``.
+8 (``make test-irc IRC_SEEDS="3 4 5 6 7 8"``) gave the same outcome. Every
+group, flag and RE also matched the reference model's tbr_irc functions bit
+for bit in both builds with seeds 1 to 8 and ``IRC_MODEL=1``.
 
 =============================================  ===============  ===============
 Figure                                         Large build      Small build

@@ -581,8 +581,8 @@ Worst backward error, against its tolerance          0.79             0.78
 ``make test-qr-tiny`` passes at seed 1, with the worst forward sigma G error
 of its near-zero groups at 0.50 of the tolerance, and RTL and model agree bit
 for bit. Seeds 2, 3 and 4 on the same bench
-(``build/qr/large/Vtbr_qr_tb +seed=N +tiny_groups=3000``) gave 0.42, 0.48
-and 0.45. With floor shifts, 6 of these groups exceeded the tolerance at
+(``build/qr/large/Vtbr_qr_tb +seed=N +tiny_groups=3000``) gave 0.43, 0.48
+and 0.47. With floor shifts, 6 of these groups exceeded the tolerance at
 seed 1.
 
 We chose the rounding on the model alone, outside any make target, with

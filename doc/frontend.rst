@@ -6,8 +6,6 @@ and queues descriptors, keeps the abort epochs, the counters and the
 interrupt. tbr_ing parses the input stream against the queued descriptors and
 turns it into group and RE records for tbr_irc. The register map, the stream
 formats, the reject table and the framing rules are in the interface note.
-These notes add the timing and the decisions a reference model or a testbench
-needs beyond it.
 
 Register slave
 --------------
@@ -16,10 +14,10 @@ Transfer timing
 ~~~~~~~~~~~~~~~
 
 tbr_cmd decodes the address in the setup phase and registers the decode.
-Every access except a write to ``PUSH`` has ``PREADY`` high in its first
-access-phase cycle. A write to ``PUSH`` holds ``PREADY`` low for exactly 12
-access-phase cycles and completes in the 13th. ``PREADY`` and ``PSLVERR`` are
-low outside the access phase.
+Every access except a write to ``PUSH`` with a ``PSTRB`` bit set has
+``PREADY`` high in its first access-phase cycle. Such a write holds
+``PREADY`` low for 12 access-phase cycles and completes in the 13th.
+``PREADY`` and ``PSLVERR`` are low outside the access phase.
 
 * A read returns the register as it stands in the completing cycle, so it
   does not yet include that cycle's events.

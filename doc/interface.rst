@@ -56,8 +56,9 @@ clear has no effect at all. It does not push, clear a counter or abort. Any
 access to an address not listed, including the carrier 1 blocks in the small
 build, completes with ``PSLVERR`` high, returns zero and changes nothing.
 Every access completes in its first access-phase cycle except a write to
-``PUSH`` with a ``PSTRB`` bit set, which holds ``PREADY`` low for 12 cycles
-while the descriptor is checked and completes in its 13th access-phase cycle.
+``PUSH`` with a ``PSTRB`` bit set, which may hold ``PREADY`` low for up to 16
+cycles while the descriptor is checked. The front-end note gives the wait of
+this design, which is shorter.
 
 A write that completes in cycle N, and an event counted in cycle N, change
 the registers and what the rest of the block sees from cycle N+1. A read that

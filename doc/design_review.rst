@@ -199,3 +199,115 @@ already prevents it. The other cases led to the changes listed.
      - One definition and one figure per build, 309 and 161 cycles from
        the cycle a group is taken to the cycle its record is offered.
      - Latency check of the QR bench (``make test-qr``)
+
+Review of the whitening rework
+------------------------------
+
+The rework of tbr_irc (block-floating normalization of the covariance,
+elimination without division under a pivot floor, row scaling by a reciprocal
+square root, and whitening of H and y) was reviewed in the same way. The
+reviewers had the requirements, the whitening note and, for the records
+around the unit, the interface and QR notes, and read no RTL. Each case was
+worked through the note's integer steps and compared with a double-precision
+Cholesky factor of the same integer covariance. No make target was run for
+these figures. The latency of 77 and 75 cycles, one group in 8 cycles on two
+lanes per step, the 64-entry wait buffer, the word widths and the reciprocal
+square root held. The note has not yet been changed for the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - Groups arrive every 8 cycles while the sink stalls. tbr_qr then holds
+       64 groups and the output FIFO of the factor pipeline is full. Group A
+       is taken in cycle T, and the result of the group taken in T - 64
+       falls due in T + 1 (65 cycles of front, steps and row scaling). The
+       pipeline stops with A one stage in. ``o_grp_ready`` rises 7 cycles
+       after A, and group B is taken then or when the pipeline restarts. B
+       runs at most one stage behind A, and step 0 sends two updates to each
+       lane in 5 cycles, which corrupts both factors.
+     - high
+     - Count the gap after a group in pipeline advances, not in cycles, and
+       hold ``o_grp_ready`` low while the pipeline is stopped. The note
+       states the rule in that form.
+     - not covered
+   * - W2
+     - Four antennas with three interferers (covariance and RE below). The
+       smallest Cholesky pivot is 12,599 squared LSB and the largest
+       diagonal entry 67,319,951, which gives g = 1, and no pivot is
+       floored. The floor shifts of the elimination give p_3 = 10,234 where
+       exact arithmetic gives 10,500, and row 3 of W comes out 1.3% high.
+       The imaginary part of x'_3 is -12,812 against -12,648.0, an error of
+       164 where the bound allows 136.
+     - medium
+     - Round every shift of the elimination half up, as tbr_qr does. On
+       this case p_3 becomes 10,486 and the error 9. The bench adds
+       covariances with R - 1 interferers whose eigenvalues span 50 to
+       70 dB.
+     - not covered
+   * - W3
+     - Two antennas with d0 = d1 = 2^20 and b01 = 1,038,090 (correlation
+       0.99) give q = 7 and row 1 of W = (-28,745, 29,035). An RE with
+       y = (-20,000, 20,000), real, is not saturated at the input, but its
+       whitened y'_1 is 35,266 in floating point and is clipped to 32,767.
+       The RE carries no saturation flag. tbr_llr does not attenuate it and
+       ``CNT_SAT`` does not count it. An H column of the same shape clips in
+       the same way for every RE of the group.
+     - medium
+     - Flag an RE as saturated when a part of its whitened y clips, and
+       every RE of a group whose whitened H clips. The interface note's
+       definition of a saturated RE adds both cases.
+     - not covered
+   * - W4
+     - Four antennas with d_i = 2^28 and no correlation except
+       b23 = 2^28 - 1,000. The covariance is positive definite and its last
+       Cholesky pivot is 2,000 squared LSB, 7.8 times phi = 256. Three steps
+       halve the trailing entries, and p_3 = 249 falls below phi. The floor
+       is loaded and the pivot flag raised. The note's own flag check allows
+       no flag where the float pivot is far above the floor, and cause 5 of
+       the interface note names a non-positive pivot.
+     - medium
+     - Scale the floor with the trailing entries,
+       phi_(j+1) = max((phi_j p_j) >> s_j, 1), to compare each pivot in
+       covariance units (here phi_3 = 32). Cause 5 of the interface note is
+       reworded as a pivot below the floor, zero and negative included.
+     - not covered
+   * - W5
+     - Carrier 0's last group G loads the floor. tbr_irc takes G in cycle T,
+       its TLAST is accepted by T + 2 and an abort of carrier 0 completes in
+       T + 5. No packet of carrier 0 is open at the parser or at the output.
+       The abort can therefore finish, and firmware can clear causes 5 and 6
+       and push a new job, while G is still in the 65-cycle factor pipeline.
+       G's pulse then sets cause 5 for a job whose REs were all discarded,
+       in a cycle that depends on pipeline stops the model cannot see.
+     - medium
+     - Carry the pivot flag with the group's first non-erased RE, as the
+       rank flag is carried, and set cause 5 when that RE leaves the block.
+       An aborted group then never raises it, and the interface note ties
+       cause 5 to an output beat.
+     - not covered
+   * - W6
+     - Two antennas with d0 = 67,288,484, d1 = 6,083,988 and
+       b01 = 20,233,092, real. The covariance is positive definite, its
+       second Cholesky pivot is 64.2 squared LSB (g = 8) and p_1 = 128 is
+       above phi = 23. The shift truncates p_1 from 128.66. W_11 is then
+       16,405 with q = 2, while the largest part of 2^17 L^-1 is 16,363.4,
+       below the 16,368 that the check of q allows.
+     - low
+     - Widen the check of q by the relative term of the precision bound, to
+       (2^14 - 16)(1 - 2^-9 g) up to (2^15 + 16)(1 + 2^-9 g).
+     - not covered
+
+The covariance of W2 has the diagonal d = (44,529,954, 35,195,812,
+29,626,153, 67,319,951) and the upper entries b01 = 32,206,221 - 14,486,859j,
+b02 = -22,844,753 + 12,058,995j, b03 = -525,101 + 18,412,053j,
+b12 = -23,826,185 + 10,940,744j, b13 = -23,772,991 + 7,335,388j and
+b23 = 4,800,432 + 16,061,429j, in squared LSB. Its eigenvalues run from 20
+to 1.1e8 squared LSB. The RE is y = (-2,818 + 11,790j, -6,504 - 7,820j,
+11,884 - 9,727j, 15,894 + 2,763j), which gives S = 69,200.

@@ -67,7 +67,8 @@ The exceptions are these:
   much setup slack, and the speed script takes 26 s of ABC on a CORDIC stage
   against 9 s, with 228 stages in tbr_qr. The cost is area. tbr_irc maps to
   129,695 um2 with the area script and to 97,565 um2 with the speed script,
-  which meets timing as well (+646 ps at WC, ``make synth-unit``).
+  which meets timing as well (+646 ps at WC, ``make synth-unit UNIT=tbr_irc
+  SYN_AREA_UNITS=tbr_qr``, which maps it with the speed script).
 - In the linked timing, the engine, tbr_qr and tbr_irc enter as abstract
   views, because with their real logic the linked design holds about 4.6
   million cells and OpenROAD reached 23.1 GB before timing a path.
@@ -390,7 +391,7 @@ Netlist             Instance                                        Cells    Che
 ``tbr_qr_scale``    ``u_scale``                                     55,626   pass   fail, all      736
 ``tbr_qr_step``     ``g_step[0].g_first.u_step``, ``STEP=0``        2,454    pass   fail, all      736
 ``tbr_qr_pivot``    ``g_step[0].g_first.u_step.u_pivot``            26,692   pass   fail, all      736
-``tbr_qr_cordic``   ``g_stage[44]`` of the first step, as laid out  5,053    pass   pass           736
+``tbr_qr_cordic``   ``g_stage[44]`` of the first step, as laid out  5,053    pass   no check       736
 ``tbr_qr_out``      ``u_out``                                       35,731   pass   fail           736
 ==================  ==============================================  =======  =====  =============  ==========
 
@@ -405,7 +406,8 @@ covers the group multiplier, the column issue and the whitened values. A
 tbr_irc run took 16 to 63 minutes and up to 6.1 GB, a tbr_qr run 3 to 8
 minutes and up to 1.3 GB, and Icarus up to 2.7 GB per check.
 
-The reset check cannot fail on ``tbr_qr_cordic``. The stage has no reset on
+The reset check cannot fail on ``tbr_qr_cordic``, so its ``+no_reset`` run
+is no check and is not counted. The stage has no reset on
 its data path and loads its valid from ``i_valid`` at each edge, and the
 testbench holds ``i_valid`` low during reset, so the output valid is known
 from the first edge with or without reset.

@@ -10,10 +10,9 @@ create_clock -name core_clock -period $clk_period $clk_port
 # from the clock arrival at one of our own flops (-reference_pin). After the
 # tree is built that arrival is the propagated leaf latency at each corner,
 # which is what a neighbour's flop sees. A fixed latency on a virtual clock
-# cannot follow the corners: 100 ps exceeds the 60 ps tree of tbr_cmd at the
-# fast corner, and a bare clock edge leaves a RAM macro that an input feeds
-# directly (tbr_egr's i_llr) up to 177 ps short of hold. The flop is the first
-# by name, so every stage and every rerun picks the same one.
+# cannot follow the corners, and a bare clock edge leaves a RAM macro that an
+# input feeds directly (tbr_egr's i_llr) up to 177 ps short of hold. The flop
+# is the first by name, so every stage and every rerun picks the same one.
 set reference_pin {}
 set flops {}
 foreach cell [all_registers -edge_triggered -cells] {
@@ -28,8 +27,10 @@ if { [llength $flops] > 0 } {
 }
 
 # PORT DELAYS
-# Every port is registered on at least one side, so the neighbours get 40%
-# of the period. The minimum delays give 50 ps of hold margin either way.
+# The neighbours get 40% of the period at every port. A path through the unit
+# without a register, such as i_epoch to o_search in tbr_disp or i_epoch to
+# o_load_ready in the engine, is left the remaining 20%. The minimum delays
+# give 50 ps of hold margin either way.
 set inputs [delete_from_list [all_inputs] $clk_port]
 set_input_delay -max [expr {$clk_period * 0.4}] -clock core_clock {*}$reference_pin $inputs
 set_input_delay -min 50 -clock core_clock {*}$reference_pin $inputs

@@ -188,6 +188,12 @@ tb:
 $(addprefix tb-,$(BUILDS)): tb-%: $(BUILD)/tb/%/Vtbr_tb
 	@true
 
+# A file added to or dropped from TB_C changes no date, so a library whose
+# members are not exactly the objects of TB_C is rebuilt as well
+ifneq ($(sort $(notdir $(TB_C:.c=.o))),$(sort $(shell ar t $(BUILD)/tb/libtbc.a 2>/dev/null)))
+$(BUILD)/tb/libtbc.a: FORCE
+endif
+
 $(BUILD)/tb/libtbc.a: $(TB_C) $(TB_H)
 	@mkdir -p $(BUILD)/tb/obj
 	rm -f $(BUILD)/tb/obj/*.o $@

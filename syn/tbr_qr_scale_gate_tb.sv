@@ -7,7 +7,7 @@ module tbr_qr_scale_gate_tb;
   localparam int QR_ROWS = MAX_RX + MAX_LAYERS;
   localparam int ENTRY_W = 2 * 25;  // cplx_entry_t
   localparam int META_W = 3 + 1 + 1 + LAYER_IDX_W + 4;  // col_meta_t
-  localparam int SIDE_W = $bits(job_t) + GROUP_ID_W + 4;  // qr_side_t
+  localparam int SIDE_W = $bits(job_t) + GROUP_ID_W + G_SHIFT_W;  // qr_side_t
 
   logic                        clk;
   logic                        rst_n;

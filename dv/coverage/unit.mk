@@ -40,6 +40,14 @@ COV_UNIT_RUNS := llr/large: llr/small: \
 unit_cov_name = id=unit-$$(echo $$dir | tr / -); [ -z "$${args// }" ] || id=$$id-$$(echo $$args | tr -d ' +='); \
 	data=$(COV_UNIT)/data/$$id.dat
 
+# Shell lines that run the bench of a folder (qr/large) with plusargs into a
+# log, and look for the bench's pass line (UNIT_PASS_qr). A failed run sets
+# status and leaves no coverage data.
+unit_run = mkdir -p $(COV_UNIT)/data; dir=$(1); args="$(2)"; $(unit_cov_name); rm -f $$data; \
+	$(BUILD)/$(1)/Vtbr_$(firstword $(subst /, ,$(1)))_tb +verilator+rand+reset+2 $(2) \
+	  +verilator+coverage+file+$$data > $(3) 2>&1 && grep -q "$(UNIT_PASS_$(firstword $(subst /, ,$(1))))" $(3) || \
+	  { status=1; rm -f $$data; }
+
 coverage-units:
 	@mkdir -p $(COV_UNIT)/data $(COV_UNIT)/logs; fail=0; \
 	$(MAKE) --no-print-directory -k -j $(UNIT_JOBS) COVERAGE=1 \

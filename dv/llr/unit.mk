@@ -20,14 +20,14 @@ LLR_FLAGS := --assert --x-assign unique --x-initial unique -Wall --timing --bina
 # The model comes from the testbench's C library
 LLR_LIB := $(BUILD)/tb/libtbc.a
 
+UNIT_PASS_llr := ^TEST PASSED
+
 .PHONY: test-llr
 test-llr: $(BUILD)/llr/large/Vtbr_llr_tb $(BUILD)/llr/small/Vtbr_llr_tb
-	@mkdir -p $(COV_UNIT)/data; status=0; for b in large small; do \
-	  log=$(BUILD)/llr/$$b.log; dir=llr/$$b; args=; $(unit_cov_name); rm -f $$data; \
-	  echo "$(BUILD)/llr/$$b/Vtbr_llr_tb +verilator+rand+reset+2"; \
-	  $(BUILD)/llr/$$b/Vtbr_llr_tb +verilator+rand+reset+2 +verilator+coverage+file+$$data > $$log 2>&1; \
-	  rc=$$?; tail -3 $$log; { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || { status=1; rm -f $$data; }; \
-	done; exit $$status
+	@status=0; $(foreach b,large small, \
+	  echo "$(BUILD)/llr/$(b)/Vtbr_llr_tb +verilator+rand+reset+2"; \
+	  $(call unit_run,llr/$(b),,$(BUILD)/llr/$(b).log); tail -3 $(BUILD)/llr/$(b).log;) \
+	exit $$status
 
 # Verilator's own makefile does not see the library, so the old binary goes
 # first to force the link.

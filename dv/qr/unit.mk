@@ -29,14 +29,13 @@ QR_LIB := $(BUILD)/tb/libtbc.a
 QR_SEEDS ?= 1 22
 # Extra plusargs, for example +rate_groups=20000 for tighter flag rates
 QR_ARGS ?=
+UNIT_PASS_qr := ^TEST PASSED
 
 test-qr: $(BUILD)/qr/large/Vtbr_qr_tb $(BUILD)/qr/small/Vtbr_qr_tb
-	@mkdir -p $(COV_UNIT)/data; status=0; for b in large small; do for s in $(QR_SEEDS); do \
-	  log=$(BUILD)/qr/$$b-$$s.log; dir=qr/$$b; args="+seed=$$s $(QR_ARGS)"; $(unit_cov_name); rm -f $$data; \
-	  $(BUILD)/qr/$$b/Vtbr_qr_tb +verilator+rand+reset+2 $$args +verilator+coverage+file+$$data > $$log 2>&1; \
-	  rc=$$?; echo "tbr_qr bench, $$b build, seed $$s:"; grep -v "^ " $$log | tail -20 | head -17; \
-	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || { status=1; rm -f $$data; }; \
-	done; done; exit $$status
+	@status=0; $(foreach b,large small,$(foreach s,$(QR_SEEDS), \
+	  $(call unit_run,qr/$(b),+seed=$(s) $(QR_ARGS),$(BUILD)/qr/$(b)-$(s).log); \
+	  echo "tbr_qr bench, $(b) build, seed $(s):"; grep -v "^ " $(BUILD)/qr/$(b)-$(s).log | tail -20 | head -17;)) \
+	exit $$status
 
 # Verilator's own makefile does not see the library, so the old binary goes
 # first to force the link.
@@ -57,11 +56,10 @@ $(BUILD)/qr/small/Vtbr_qr_tb: $(QR_TB) $(QR_INC) $(QR_RTL) $(QR_LIB) $(UNIT_COV_
 # bench of test-qr, and make test starts it after test-qr, which builds it.
 .PHONY: test-qr-tiny
 test-qr-tiny: $(BUILD)/qr/large/Vtbr_qr_tb
-	@mkdir -p $(COV_UNIT)/data; log=$(BUILD)/qr/large-tiny.log; \
-	  dir=qr/large; args="+seed=1 +tiny_groups=3000"; $(unit_cov_name); rm -f $$data; \
-	  $(BUILD)/qr/large/Vtbr_qr_tb +verilator+rand+reset+2 $$args +verilator+coverage+file+$$data > $$log 2>&1; \
-	  rc=$$?; echo "tbr_qr bench, large build, seed 1, 3000 tiny groups:"; grep -v "^ " $$log | tail -20 | head -17; \
-	  [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log || { rm -f $$data; exit 1; }
+	@status=0; $(call unit_run,qr/large,+seed=1 +tiny_groups=3000,$(BUILD)/qr/large-tiny.log); \
+	echo "tbr_qr bench, large build, seed 1, 3000 tiny groups:"; \
+	grep -v "^ " $(BUILD)/qr/large-tiny.log | tail -20 | head -17; \
+	exit $$status
 
 UNIT_TESTS += test-qr test-qr-tiny
 $(BUILD)/unit/test-qr-tiny.result: | $(BUILD)/unit/test-qr.result

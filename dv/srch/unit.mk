@@ -13,16 +13,17 @@ SRCH_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 UNIT_TESTS += test-srch
+UNIT_PASS_srch := ^1 passed, 0 failed
+SRCH_SEED_large := 1
+SRCH_SEED_small := 2
 
 .PHONY: test-srch synth-engine place-engine
 
 test-srch: $(SRCH_BUILD)/large/Vtbr_srch_tb $(SRCH_BUILD)/small/Vtbr_srch_tb
-	@mkdir -p $(COV_UNIT)/data; status=0; for run in large:+seed=1 small:+seed=2; do \
-	  b=$${run%%:*}; args=$${run#*:}; log=$(SRCH_BUILD)/$$b.log; dir=srch/$$b; $(unit_cov_name); rm -f $$data; \
-	  echo "$(SRCH_BUILD)/$$b/Vtbr_srch_tb +verilator+rand+reset+2 $$args"; \
-	  $(SRCH_BUILD)/$$b/Vtbr_srch_tb +verilator+rand+reset+2 $$args +verilator+coverage+file+$$data > $$log 2>&1; \
-	  rc=$$?; cat $$log; { [ $$rc -eq 0 ] && grep -q "^1 passed, 0 failed" $$log; } || { status=1; rm -f $$data; }; \
-	done; exit $$status
+	@status=0; $(foreach b,large small, \
+	  echo "$(SRCH_BUILD)/$(b)/Vtbr_srch_tb +verilator+rand+reset+2 +seed=$(SRCH_SEED_$(b))"; \
+	  $(call unit_run,srch/$(b),+seed=$(SRCH_SEED_$(b)),$(SRCH_BUILD)/$(b).log); cat $(SRCH_BUILD)/$(b).log;) \
+	exit $$status
 
 # Verilator's own makefile does not see the library, so the old binary goes
 # first to force the link.

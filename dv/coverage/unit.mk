@@ -35,40 +35,47 @@ COV_UNIT_BINS := llr/large/Vtbr_llr_tb llr/small/Vtbr_llr_tb qr/large/Vtbr_qr_tb
 COV_UNIT_RUNS := llr/large: llr/small: \
 	qr/large:+seed=1 qr/large:+seed=22 qr/small:+seed=1 qr/small:+seed=22 \
 	srch/large:+seed=1 srch/small:+seed=2
-# Shell lines that set id, the name of a run, and data, its data file, from
-# the variables dir (qr/large) and args (+seed=1)
-unit_cov_name = id=unit-$$(echo $$dir | tr / -); [ -z "$${args// }" ] || id=$$id-$$(echo $$args | tr -d ' +='); \
-	data=$(COV_UNIT)/data/$$id.dat
+
+# Name of a run's data, from its bench folder and plusargs (qr/large and
+# +seed=1 give unit-qr-large-seed1). make test writes the data under this
+# name and make coverage merges them, so it is derived here alone.
+unit_cov_id = unit-$(subst /,-,$(1))$(addprefix -,$(subst +,,$(subst =,,$(subst $(eval) ,,$(strip $(2))))))
+unit_cov_data = $(COV_UNIT)/data/$(call unit_cov_id,$(1),$(2)).dat
+unit_bin = $(BUILD)/$(1)/Vtbr_$(firstword $(subst /, ,$(1)))_tb
 
 # Shell lines that run the bench of a folder (qr/large) with plusargs into a
-# log, and look for the bench's pass line (UNIT_PASS_qr). A failed run sets
-# status and leaves no coverage data.
-unit_run = mkdir -p $(COV_UNIT)/data; dir=$(1); args="$(2)"; $(unit_cov_name); rm -f $$data; \
-	$(BUILD)/$(1)/Vtbr_$(firstword $(subst /, ,$(1)))_tb +verilator+rand+reset+2 $(2) \
-	  +verilator+coverage+file+$$data > $(3) 2>&1 && grep -q "$(UNIT_PASS_$(firstword $(subst /, ,$(1))))" $(3) || \
-	  { status=1; rm -f $$data; }
+# log, under an optional wrapper, and look for the bench's pass line
+# (UNIT_PASS_qr). A failed run sets status and leaves no coverage data.
+unit_run = mkdir -p $(COV_UNIT)/data; rm -f $(call unit_cov_data,$(1),$(2)); \
+	$(4) $(call unit_bin,$(1)) +verilator+rand+reset+2 $(2) +verilator+coverage+file+$(call unit_cov_data,$(1),$(2)) \
+	  > $(3) 2>&1 && grep -q "$(UNIT_PASS_$(firstword $(subst /, ,$(1))))" $(3) || \
+	  { status=1; rm -f $(call unit_cov_data,$(1),$(2)); }
+
+# Folder and plusargs of an entry of COV_UNIT_RUNS
+cov_run_folder = $(firstword $(subst :, ,$(1)))
+cov_run_args = $(word 2,$(subst :, ,$(1)))
+
+# Shell lines that run a bench in the background, JOBS at a time, unless
+# make test left its data newer than the binary
+cov_unit_run = while [ $$(jobs -rp | wc -l) -ge $(JOBS) ]; do wait -n; done; \
+	if [ -x $(call unit_bin,$(1)) ] && [ $(call unit_cov_data,$(1),$(2)) -nt $(call unit_bin,$(1)) ]; then \
+	  echo "PASS  $(call unit_cov_id,$(1),$(2)) (make test)"; \
+	else ( status=0; \
+	  $(call unit_run,$(1),$(2),$(COV_UNIT)/logs/$(call unit_cov_id,$(1),$(2)).log,timeout $(TEST_TIMEOUT)); \
+	  [ $$status -eq 0 ] && echo "PASS  $(call unit_cov_id,$(1),$(2))" || \
+	  echo "FAIL  $(call unit_cov_id,$(1),$(2)) (see $(COV_UNIT)/logs/$(call unit_cov_id,$(1),$(2)).log)" ) & fi;
 
 coverage-units:
 	@mkdir -p $(COV_UNIT)/data $(COV_UNIT)/logs; fail=0; \
 	$(MAKE) --no-print-directory -k -j $(UNIT_JOBS) COVERAGE=1 \
 	  $(addprefix $(BUILD)/,$(COV_UNIT_BINS)) > $(COV_UNIT)/logs/build.log 2>&1 || \
 	  { echo "FAIL  a unit bench did not build with coverage, see $(COV_UNIT)/logs/build.log"; fail=1; }; \
-	for run in $(COV_UNIT_RUNS); do \
-	  while [ $$(jobs -rp | wc -l) -ge $(JOBS) ]; do wait -n; done; \
-	  dir=$${run%%:*}; args=$${run#*:}; bin=$$(ls $(BUILD)/$$dir/V*_tb 2>/dev/null | head -1); \
-	  $(unit_cov_name); \
-	  if [ -n "$$bin" ] && [ $$data -nt $$bin ]; then echo "PASS  $$id (make test)"; continue; fi; \
-	  rm -f $$data; \
-	  ( if [ -n "$$bin" ] && timeout $(TEST_TIMEOUT) $$bin +verilator+rand+reset+2 $$args \
-	      +verilator+coverage+file+$$data > $(COV_UNIT)/logs/$$id.log 2>&1 && \
-	    grep -qE "^(TEST PASSED|1 passed, 0 failed)" $(COV_UNIT)/logs/$$id.log; then \
-	    echo "PASS  $$id"; else echo "FAIL  $$id (see $(COV_UNIT)/logs/$$id.log)"; fi ) & \
-	done > $(COV_UNIT)/results.txt; wait; \
+	{ $(foreach run,$(COV_UNIT_RUNS),$(call cov_unit_run,$(call cov_run_folder,$(run)),$(call cov_run_args,$(run)))) \
+	  wait; } > $(COV_UNIT)/results.txt; \
 	cat $(COV_UNIT)/results.txt; ! grep -q "^FAIL" $(COV_UNIT)/results.txt && [ $$fail -eq 0 ]
 
 # The runs of COV_UNIT_RUNS are merged, and every one must have left its data
-COV_UNIT_DATA = $(foreach run,$(COV_UNIT_RUNS),$(COV_UNIT)/data/unit-$(subst /,-,$(firstword \
-	$(subst :, ,$(run))))$(addprefix -,$(subst +,,$(subst =,,$(word 2,$(subst :, ,$(run)))))).dat)
+COV_UNIT_DATA = $(foreach run,$(COV_UNIT_RUNS),$(call unit_cov_data,$(call cov_run_folder,$(run)),$(call cov_run_args,$(run))))
 
 coverage-report:
 	@ls $(COV_TOP)/*.dat > /dev/null 2>&1 || { echo "coverage: no top-level data files"; exit 1; }

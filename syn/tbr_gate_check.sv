@@ -1,4 +1,3 @@
-// Clock, reset and idle check shared by the gate-level reset checks.
 `timescale 1ns / 1ps
 module tbr_gate_check #(
     parameter int CONTROL_W = 1,

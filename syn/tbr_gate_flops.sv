@@ -1,4 +1,3 @@
-// Flop cells of the ASAP7 library for the gate-level top-level test.
 // In Verilator each sequential UDP of the platform's cell models becomes a
 // clocked block with a blocking assignment to Q, so a flop whose D is another
 // flop's Q takes the new value at the same edge whenever the writer is

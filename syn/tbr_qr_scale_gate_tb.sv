@@ -1,4 +1,3 @@
-// Gate-level reset check of the tbr_qr_scale netlist.
 `timescale 1ns / 1ps
 module tbr_qr_scale_gate_tb;
   import tbr_pkg::*;

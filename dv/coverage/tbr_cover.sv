@@ -1,5 +1,3 @@
-// Test plan cover points, bound into the top level and its units.
-
 // TOP LEVEL
 module tbr_cover_top
   import tbr_pkg::*;

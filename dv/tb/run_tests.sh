@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Usage: run_tests.sh LIST KIND BUILD_DIR KNOWN_ISSUES JOBS TIMEOUT
 set -u
 list=$1 kind=$2 build=$3 known=$4 jobs=$5 limit=$6
 results=$build/tb/results

@@ -15,38 +15,41 @@ python3 dv/mutants/mutate.py "$dir/gate/$(basename "$file")" "$line" "$text" "$o
   { echo "$id: line gone"; exit 2; }
 # The signal that the mutated line assigns is expected to differ, so it is
 # left unmatched and proved through the logic that reads it.
-unmatched=$(echo "$text" | sed -E 's/^(assign[[:space:]]+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/')
+echo "$text" | sed -E 's/^(assign[[:space:]]+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/' > "$dir/unmatched.txt"
 
 status=0
 for build in large small; do
-  others=$(grep -v '^+' "rtl/tbr_$build.f" | grep -vx "$file" | grep -v tbr_top.sv | sed "s|^|$PWD/|" | tr '\n' ' ')
+  others=$(grep -v '^+' "rtl/tbr_$build.f" | grep -vx "$file" | grep -v tbr_top.sv | tr '\n' ' ')
   defines="-D SYNTHESIS $(grep '^+define+' "rtl/tbr_$build.f" | sed 's/^+define+/-D /' | tr '\n' ' ')"
-  cat > "$dir/$build.eqy" << EQY
-[gold]
-read_slang $defines $others $PWD/$file --top $module
-prep -top $module
+  cat > "$dir/$build.ys" << YS
+read_slang $defines $others $file --top $module
+hierarchy -top $module
+proc
+flatten
 memory -nomap
-
-[gate]
-read_slang $defines $others $(realpath "$dir/gate/$(basename "$file")") --top $module
-prep -top $module
+opt_clean
+rename $module gold
+design -stash gold
+read_slang $defines $others $dir/gate/$(basename "$file") --top $module
+hierarchy -top $module
+proc
+flatten
 memory -nomap
-
-[match $module]
-gold-nomatch $unmatched
-gate-nomatch $unmatched
-
-# One partition per module, because a SAT run per net costs more than it saves
-[collect *]
-group *
-
-[strategy sat]
-use sat
-depth $depth
-EQY
-  if TMPDIR=/tmp timeout "${EQUIV_TIMEOUT:-3600}" eqy -f -d "$dir/$build" "$dir/$build.eqy" > "$dir/$build.log" 2>&1; then
+opt_clean
+rename $module gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make -blacklist $dir/unmatched.txt gold gate equiv
+hierarchy -top equiv
+opt_merge
+equiv_simple -seq $depth
+equiv_induct -seq $depth
+equiv_status -assert
+YS
+  if TMPDIR=/tmp timeout "${EQUIV_TIMEOUT:-3600}" yosys -q -l "$dir/$build.log" "$dir/$build.ys" > /dev/null 2>&1; then
     echo "$id: equivalent in the $build build, $depth cycles" \
-      "($(grep -c "Proved equivalence of partition" "$dir/$build.log") partition groups)"
+      "($(grep -m1 'Of those cells' "$dir/$build.log" | sed 's/^ *//'))"
   else
     echo "$id: not proved equivalent in the $build build, see $dir/$build.log"
     status=1

@@ -446,3 +446,196 @@ void tbr_irc_model_re(int small, const svBitVecVal *grp_words, const svBitVecVal
   tbr_irc_re(&st, &in, &out);
   tbr_pack_re(&b, &out, out_words);
 }
+
+/* REVIEW CASES
+ * Covariances and samples of the whitening review, cases W2, W3, W4 and W6.
+ * Group index 1 of W3 carries the clipping sample in its H column instead of
+ * its RE. */
+enum { CASE_W2 = 2, CASE_W3 = 3, CASE_W4 = 4, CASE_W6 = 6 };
+
+static const int32_t w2_y_re[4] = {-2818, -6504, 11884, 15894};
+static const int32_t w2_y_im[4] = {11790, -7820, -9727, 2763};
+
+static void case_samples(int which, int index, int re_index, int32_t *y_re, int32_t *y_im)
+{
+  memset(y_re, 0, TBR_MAX_RX * sizeof(int32_t));
+  memset(y_im, 0, TBR_MAX_RX * sizeof(int32_t));
+  switch (which) {
+  case CASE_W2:
+    for (int i = 0; i < 4; i++) {
+      y_re[i] = w2_y_re[i];
+      y_im[i] = w2_y_im[i];
+    }
+    break;
+  case CASE_W3:
+    if (index == 0 && re_index == 0) {
+      y_re[0] = -20000;
+      y_re[1] = 20000;
+    } else {
+      y_re[0] = 100;
+      y_re[1] = 120;
+    }
+    break;
+  case CASE_W4:
+    for (int i = 0; i < 4; i++) {
+      y_re[i] = 1000 * (i + 1);
+      y_im[i] = -700 * (i + 1);
+    }
+    break;
+  default:
+    y_re[0] = 500;
+    y_re[1] = 1500;
+    y_im[1] = -300;
+    break;
+  }
+}
+
+void tbr_irc_make_case(int small, int which, int index, int group_id, svBitVecVal *words)
+{
+  tbr_build b;
+  tbr_grp g;
+  int32_t y_re[TBR_MAX_RX], y_im[TBR_MAX_RX];
+
+  tbr_build_init(&b, small);
+  memset(&g, 0, sizeof(g));
+  g.job.desc.layers = 1;
+  g.job.desc.qam = 4;
+  g.job.desc.group = 4;
+  g.job.desc.irc = 1;
+  g.group_id = group_id & 15;
+  g.sigma2 = 12345;
+  switch (which) {
+  case CASE_W2: {
+    static const uint32_t diag[4] = {44529954u, 35195812u, 29626153u, 67319951u};
+    static const int32_t off_re[6] = {32206221, -22844753, -525101,
+                                      -23826185, -23772991, 4800432};
+    static const int32_t off_im[6] = {-14486859, 12058995, 18412053, 10940744, 7335388, 16061429};
+    g.job.desc.rx = 4;
+    memcpy(g.cov.diag, diag, sizeof(diag));
+    memcpy(g.cov.off_re, off_re, sizeof(off_re));
+    memcpy(g.cov.off_im, off_im, sizeof(off_im));
+    break;
+  }
+  case CASE_W3:
+    g.job.desc.rx = 2;
+    g.cov.diag[0] = 1u << 20;
+    g.cov.diag[1] = 1u << 20;
+    g.cov.off_re[0] = 1038090;
+    break;
+  case CASE_W4:
+    g.job.desc.rx = 4;
+    for (int i = 0; i < 4; i++)
+      g.cov.diag[i] = 1u << 28;
+    g.cov.off_re[5] = (1 << 28) - 1000;
+    break;
+  default:
+    g.job.desc.rx = 2;
+    g.cov.diag[0] = 67288484u;
+    g.cov.diag[1] = 6083988u;
+    g.cov.off_re[0] = 20233092;
+    break;
+  }
+
+  /* H column 0 repeats the RE's samples, so H meets the same case */
+  case_samples(which, index, 0, y_re, y_im);
+  if (which == CASE_W3) {
+    y_re[0] = index == 1 ? -20000 : 1000;
+    y_re[1] = index == 1 ? 20000 : 900;
+  }
+  for (int r = 0; r < TBR_MAX_RX; r++) {
+    g.h_re[r][0] = y_re[r];
+    g.h_im[r][0] = y_im[r];
+  }
+  tbr_pack_grp(&b, &g, words);
+}
+
+void tbr_irc_make_case_samples(int small, int which, int index, int re_index,
+                               svBitVecVal *re_words)
+{
+  tbr_build b;
+  tbr_re r;
+
+  tbr_build_init(&b, small);
+  tbr_unpack_re(&b, re_words, &r);
+  case_samples(which, index, re_index, r.y_re, r.y_im);
+  tbr_pack_re(&b, &r, re_words);
+}
+
+/* Pivot flag that the floor rule of the whitening note gives when it is
+ * applied to the exact Cholesky pivots of the normalized covariance. */
+int tbr_irc_exact_flag(int small, const svBitVecVal *grp_words)
+{
+  tbr_build b;
+  tbr_grp g;
+  float_white f;
+  double complex c[4][4], l[4][4];
+
+  tbr_build_init(&b, small);
+  tbr_unpack_grp(&b, grp_words, &g);
+  float_factor(&g, &f);
+  if (f.largest == 0.0)
+    return 1;
+  int z = (int)floor(log2(f.largest));
+  int t = (int)floor((z - 28) / 2.0);
+  double scale = ldexp(1.0, -2 * t);
+  double floor_level = fmax(floor(f.smallest_diag * scale / 1048576.0), 1.0);
+
+  memset(l, 0, sizeof(l));
+  for (int i = 0; i < f.R; i++) {
+    c[i][i] = g.cov.diag[i];
+    for (int j = i + 1; j < f.R; j++) {
+      c[i][j] = g.cov.off_re[cov_index[i][j]] + I * (double)g.cov.off_im[cov_index[i][j]];
+      c[j][i] = conj(c[i][j]);
+    }
+  }
+  for (int j = 0; j < f.R; j++) {
+    double complex s = c[j][j];
+    for (int k = 0; k < j; k++)
+      s -= l[j][k] * conj(l[j][k]);
+    if (creal(s) * scale < floor_level)
+      return 1;
+    l[j][j] = sqrt(creal(s));
+    for (int i = j + 1; i < f.R; i++) {
+      double complex u = c[i][j];
+      for (int k = 0; k < j; k++)
+        u -= l[i][k] * conj(l[j][k]);
+      l[i][j] = u / l[j][j];
+    }
+  }
+  return 0;
+}
+
+/* 1 when float whitening with the model's q takes a part of the RE's samples,
+ * or of a used H column of its group, beyond the s16 range. */
+int tbr_irc_float_clips(int small, const svBitVecVal *grp_words, const svBitVecVal *re_words)
+{
+  tbr_build b;
+  tbr_grp g, white;
+  tbr_re r;
+  tbr_irc_state st;
+  float_white f;
+  int q, clips = 0;
+
+  tbr_build_init(&b, small);
+  tbr_unpack_grp(&b, grp_words, &g);
+  tbr_unpack_re(&b, re_words, &r);
+  float_factor(&g, &f);
+  if (!g.job.desc.irc || !f.positive || r.pos.erased)
+    return 0;
+  tbr_irc_group(&b, &g, &white, &st);
+  q = design_q(white.sigma2);
+  if (q == -99)
+    return 0;
+  for (int v = -1; v < g.job.desc.layers; v++)
+    for (int i = 0; i < f.R; i++) {
+      double complex ref = 0.0;
+      for (int j = 0; j <= i; j++) {
+        double complex x = v < 0 ? r.y_re[j] + I * (double)r.y_im[j]
+                                 : g.h_re[j][v] + I * (double)g.h_im[j][v];
+        ref += ldexp(1.0, q) * f.inv[i][j] * x;
+      }
+      if (fabs(creal(ref)) > 32767.5 || fabs(cimag(ref)) > 32767.5)
+        clips = 1;
+    }
+  return clips;
+}

@@ -64,6 +64,29 @@ module tbr_irc_tb;
     input bit [RE_W-1:0] in_re,
     output bit [RE_W-1:0] out_re
   );
+  import "DPI-C" function void tbr_irc_make_case(
+    input int small_build,
+    input int which,
+    input int index,
+    input int group_id,
+    output bit [GRP_W-1:0] grp
+  );
+  import "DPI-C" function void tbr_irc_make_case_samples(
+    input int small_build,
+    input int which,
+    input int index,
+    input int re_index,
+    inout bit [RE_W-1:0] re
+  );
+  import "DPI-C" function int tbr_irc_exact_flag(
+    input int small_build,
+    input bit [GRP_W-1:0] grp
+  );
+  import "DPI-C" function int tbr_irc_float_clips(
+    input int small_build,
+    input bit [GRP_W-1:0] grp,
+    input bit [RE_W-1:0] re
+  );
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -145,6 +168,10 @@ module tbr_irc_tb;
   longint grp_offered = 0;
   int inr_of_group[$];
 
+  // Review case run instead of the random bench (+case=N), 0 for none
+  int review_case = 0;
+  int case_checks = 0;
+
   // The flag of a group pulses in the cycle after the group is combined, which
   // can be the cycle its record leaves, so both are handled in one process.
   logic combine_d = 1'b0;
@@ -190,6 +217,15 @@ module tbr_irc_tb;
         end
         fail = tbr_irc_check_group(SMALL, e.grp, out_grp, int'(flag), reals, ints);
         groups_checked++;
+        if (review_case == 4) begin
+          automatic int exact = tbr_irc_exact_flag(SMALL, e.grp);
+          case_checks++;
+          if (exact != int'(flag)) begin
+            errors++;
+            $display("ERROR: group %0d pivot flag %0d, the exact pivots against the floor give %0d",
+                     out_grp.group_id, flag, exact);
+          end
+        end
         if (ints[2] == 1) flags_expected++;
         if (ints[0] != 0) begin
           bound_checked++;
@@ -242,13 +278,23 @@ module tbr_irc_tb;
         e = re_expected.pop_front();
         fail = tbr_irc_check_re(SMALL, e.grp, e.re, out_re, reals);
         res_checked++;
+        if (review_case == 3) begin
+          automatic re_rec_t in_re = e.re;
+          automatic bit clips = tbr_irc_float_clips(SMALL, e.grp, e.re) != 0;
+          case_checks++;
+          if (out_re.pos.sat != (in_re.pos.sat || clips)) begin
+            errors++;
+            $display("ERROR: RE of group %0d sat %0d, float whitening clips %0d",
+                     out_re.pos.group_id, out_re.pos.sat, clips);
+          end
+        end
         if (reals[0] > 0.0) res_bound_checked++;
         if (reals[0] > worst_re_ratio) worst_re_ratio = reals[0];
         if (fail != 0) begin
           errors++;
           if (errors < 10) begin
-            $display("ERROR: RE of group %0d fails check %0d (bound ratio %0.3f)",
-                     out_re.pos.group_id, fail, reals[0]);
+            $display("ERROR: RE of group %0d fails check %0d (bound ratio %0.3f, error %0.1f LSB)",
+                     out_re.pos.group_id, fail, reals[0], reals[1]);
             $display("  in  %h", e.re);
             $display("  out %h", out_re);
           end
@@ -275,9 +321,48 @@ module tbr_irc_tb;
   int output_stall_percent = 0;
   bit in_reset_phase = 1'b1;
 
+  bit hold_grp_output = 1'b0;
+
   always @(posedge clk) begin
-    out_grp_ready <= uniform(0, 99) >= output_stall_percent;
+    automatic bit grp_draw = uniform(0, 99) >= output_stall_percent;
+    out_grp_ready <= grp_draw && !hold_grp_output;
     out_re_ready  <= uniform(0, 99) >= output_stall_percent;
+  end
+
+  // FACTOR SPACING
+  // Groups enter the factor at least 8 advancing cycles apart, and never while
+  // it stands still. Stops are sorted by the advancing cycles since the last
+  // group was taken, and counted when a group was waiting at the input.
+  int advances_since_take = 8;
+  int stops_by_phase[9];
+  int stops_with_group_waiting = 0;
+  bit factor_stopped = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      advances_since_take = 8;
+      factor_stopped = 1'b0;
+    end else begin
+      if (!u_irc.u_factor.advance && !factor_stopped) begin
+        stops_by_phase[advances_since_take]++;
+        if (advances_since_take == 0 && grp_valid) stops_with_group_waiting++;
+      end
+      factor_stopped = !u_irc.u_factor.advance;
+      if (!u_irc.u_factor.advance && u_irc.u_factor.o_ready) begin
+        $display("ERROR: factor ready while it stands still at cycle %0d", cycle);
+        errors++;
+      end
+      if (u_irc.u_factor.take) begin
+        if (advances_since_take < 7) begin
+          $display("ERROR: group taken %0d advancing cycles after the last at cycle %0d",
+                   advances_since_take + 1, cycle);
+          errors++;
+        end
+        advances_since_take = 0;
+      end else if (u_irc.u_factor.advance && advances_since_take < 8) begin
+        advances_since_take++;
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -337,6 +422,70 @@ module tbr_irc_tb;
     end
   endtask
 
+  task automatic add_case_group(input int index, input int res);
+    bit [GRP_W-1:0] g;
+    grp_rec_t made;
+    tbr_irc_make_case(SMALL, review_case, index, group_count, g);
+    group_count++;
+    made = g;
+    group_queue.push_back(g);
+    inr_of_group.push_back(0);
+    for (int i = 0; i < res; i++) begin
+      bit [RE_W-1:0] bits;
+      re_rec_t r;
+      for (int w = 0; w < RE_W / 32; w++) bits[w*32+:32] = next32();
+      r = bits;
+      r.job = made.job;
+      r.pos.sc = SC_W'(sc_count);
+      r.pos.last = 1'b0;
+      r.pos.sat = 1'b0;
+      r.pos.erased = 1'b0;
+      r.pos.grp_first = (i == 0);
+      r.pos.group_id = made.group_id;
+      bits = r;
+      tbr_irc_make_case_samples(SMALL, review_case, index, i, bits);
+      sc_count++;
+      re_queue.push_back(re_rec_t'(bits));
+      re_expected.push_back('{re: bits, grp: g});
+    end
+  endtask
+
+  // REVIEW CASES
+  // W1 stops the factor with groups at every stage. The first rounds offer a
+  // group every 8 cycles into a held output, which stops the factor one
+  // advancing cycle after a group was taken with the next group waiting. The
+  // later rounds add input gaps of up to 90% and short output releases, so
+  // the stops fall at other distances from the last group. The other cases
+  // whiten the review's covariances and samples.
+  task automatic run_review_case();
+    if (review_case == 1) begin
+      for (int round = 0; round < 24; round++) begin
+        input_gap_percent = round < 8 ? 0 : 30 * (round % 4);
+        output_stall_percent = round < 8 ? 0 : 90;
+        hold_grp_output = round < 8;
+        for (int i = 0; i < 24; i++) add_group(KIND_INTERFERER, 1, uniform(0, INR_STEPS - 1), 4, 0);
+        repeat (300 + round) @(posedge clk);
+        hold_grp_output = 1'b0;
+        output_stall_percent = 0;
+        drain(20000);
+      end
+      input_gap_percent = 0;
+    end else begin
+      for (int index = 0; index < 2; index++) add_case_group(index, 2);
+      drain(20000);
+    end
+  endtask
+
+  function automatic bit review_case_applied();
+    case (review_case)
+      1: return stops_with_group_waiting > 0;
+      2: return res_bound_checked > 0 && bound_checked > 0;
+      3, 4: return case_checks > 0;
+      6: return q_checked > 0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   task automatic drain(input int limit);
     int waited = 0;
     while ((grp_expected.size() > 0 || re_expected.size() > 0 || group_queue.size() > 0 ||
@@ -380,11 +529,35 @@ module tbr_irc_tb;
     if (seed == 0) seed = 1;
     first_seed = seed;
     if ($value$plusargs("model=%d", n)) model_check = (n != 0);
+    if ($value$plusargs("case=%d", n)) review_case = n;
     tbr_irc_seed(int'(seed));
     repeat (4) @(posedge clk);
     in_reset_phase = 1'b0;
     rst_n <= 1'b1;
     @(posedge clk);
+
+    if (review_case != 0) begin
+      run_review_case();
+      $display("tbr_irc review case W%0d, %s build, seed %0d", review_case,
+               (SMALL != 0) ? "small" : "large", first_seed);
+      $display("groups %0d, bound applied %0d, q checked %0d, REs %0d (bound applied %0d)",
+               groups_checked, bound_checked, q_checked, res_checked, res_bound_checked);
+      $display("worst H error %0.2f LSB, %0.3f of its bound, worst y error %0.3f of its bound",
+               worst_abs[0], worst_ratio[0], worst_re_ratio);
+      if (q_checked > 0) $display("largest W part implied by q: %0.1f to %0.1f", q_low, q_high);
+      $display("pivot flags %0d, case checks %0d", flags_seen, case_checks);
+      $display("factor stops by advancing cycles since a group was taken (0 to 7, 8 or more):");
+      for (int i = 0; i < 9; i++) $write(" %0d", stops_by_phase[i]);
+      $display(", %0d right after a group with the next one waiting", stops_with_group_waiting);
+      $display("model comparison %s, %0d mismatches", model_check ? "on" : "off", model_mismatches);
+      if (!review_case_applied()) begin
+        $display("ERROR: the case never applied");
+        errors++;
+      end
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
 
     // Line rate, irc=1 with one interferer at every level
     latency_phase = 1'b1;

@@ -47,3 +47,19 @@ $(BUILD)/irc/small/Vtbr_irc_tb: $(IRC_TB) $(IRC_INC) $(IRC_RTL) $(IRC_LIB)
 	  $(IRC_TB) $(abspath $(IRC_LIB)) -o Vtbr_irc_tb
 
 UNIT_TESTS += test-irc
+
+# Cases of the whitening review, one target each on the benches of test-irc,
+# which make test builds first
+IRC_CASE_TESTS := test-irc-w1 test-irc-w2 test-irc-w3 test-irc-w4 test-irc-w6
+.PHONY: $(IRC_CASE_TESTS)
+
+$(IRC_CASE_TESTS): test-irc-w%: $(BUILD)/irc/large/Vtbr_irc_tb $(BUILD)/irc/small/Vtbr_irc_tb
+	@status=0; for b in large small; do \
+	  log=$(BUILD)/irc/$$b-w$*.log; \
+	  $(BUILD)/irc/$$b/Vtbr_irc_tb +verilator+rand+reset+2 +seed=1 +model=1 +case=$* > $$log 2>&1; \
+	  rc=$$?; grep -A7 "^tbr_irc review" $$log; grep -m6 "^ERROR" $$log; \
+	  { [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; } || status=1; \
+	done; exit $$status
+
+UNIT_TESTS += $(IRC_CASE_TESTS)
+$(IRC_CASE_TESTS:%=$(BUILD)/unit/%.result): | $(BUILD)/unit/test-irc.result

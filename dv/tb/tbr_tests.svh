@@ -1131,6 +1131,56 @@ task automatic test_irc_zero_pivot();
   end
 endtask
 
+// PIVOT CAUSE OF AN ABORTED JOB
+// Every group of the job loads the pivot floor. The abort follows the
+// packet's TLAST, finishes while the groups are still in the whitening
+// factor, and both causes are cleared as soon as it has finished. The model
+// raised cause 5 as the groups arrived, so it must stay clear from then on,
+// and it does not in this RTL, whose pulse comes when a group's factor is
+// combined.
+longint irc_pulses[$];  // pivot pulses of tbr_irc on carrier 0
+
+always @(posedge clk) if (rst_n && dut.u_irc.o_pivot_flag[0]) irc_pulses.push_back(cycle);
+
+task automatic test_irc_abort_pivot();
+  int value;
+  int model_value;
+  int pivot_mask = tb_reg_irq_bit(0, 5);
+  int status_addr = tb_reg_addr("IRQ_STATUS", 0);
+  longint finished;
+  desc_s d = irc_desc(0, 8, 4, 1);
+  tb_stim_option("snr_db", 25.0);
+  tb_stim_option("inr_db", PURE_NOISE);
+  tb_stim_option("zero_pivot", 0.0);
+  push_ok(0, d);
+  send(0, d);
+  wait_source_empty();
+  irc_pulses.delete();
+  apb_write(tb_reg_addr("ABORT", 0), 1);
+  value = 1;
+  abort_wait(1, "", value);
+  finished = cycle;
+  apb_read_mask(status_addr, 0, value);
+  if (!value[6]) error("abort-finished cause not set");
+  apb_write(status_addr, pivot_mask | tb_reg_irq_bit(0, 6));
+  wait_cycles(400);
+  apb_read_mask(status_addr, 0, value);
+  void'(tbr_dpi_model_apb_read(model, status_addr, model_value));
+  $write("abort finished at cycle %0d, tbr_irc pivot pulses of carrier 0 at cycles", finished);
+  foreach (irc_pulses[k]) $write(" %0d", irc_pulses[k]);
+  $display("");
+  if ((value & pivot_mask) != (model_value & pivot_mask))
+    error($sformatf("pivot cause %0d after the abort and the clear, model %0d",
+                    (value & pivot_mask) != 0, (model_value & pivot_mask) != 0));
+
+  // A new job ends the expected prefix of the aborted one
+  tb_stim_option("zero_pivot", -1.0);
+  d = make_desc(1, 16, 1, 2, 4, 4);
+  push_ok(0, d);
+  send(0, d);
+  drain();
+endtask
+
 // irc is a descriptor field, so the modes alternate by symbol. The carriers
 // run in opposite phase and the source never pauses, so consecutive packets
 // on the stream alternate too.
@@ -2950,6 +3000,7 @@ task automatic run_test(input string name);
     "irc_interferer": test_irc_interferer();
     "irc_zero_pivot": test_irc_zero_pivot();
     "irc_alternate": test_irc_alternate();
+    "irc_abort_pivot": test_irc_abort_pivot();
     "abort_in_flight": test_abort_in_flight();
     "header_closes": test_header_closes();
     "header_tlast": test_header_tlast();

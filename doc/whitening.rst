@@ -49,9 +49,9 @@ Streams
 Groups and REs arrive on separate streams and leave on separate streams.
 Every group enters the factor pipeline and a record store (``tbr_ram_1r1w``)
 in the same cycle, whatever its mode, and ``o_grp_ready`` is high when both
-can take it. The factor pipeline accepts a group at most once every 8
-cycles. When a group's factor and its stored record are both at the head,
-they are combined:
+can take it. The factor pipeline accepts a group at most once in 8 cycles
+in which it advances (see Pipeline). When a group's factor and its stored
+record are both at the head, they are combined:
 
 * An irc=0 group leaves unchanged as soon as no irc=1 group is ahead of it in
   the H multiplier.
@@ -208,7 +208,9 @@ unchanged, and its sigma squared out is 0, which tbr_qr clamps to its floor.
 
 ``o_pivot_flag[carrier]`` pulses once for an irc=1 group when one of its R
 pivots was set to phi or when the group is degenerate. An irc=0 group never
-pulses it.
+pulses it. The pulse comes in the cycle after the group's factor is combined
+with its stored record, so it can follow the cycle the group was taken by
+any number of cycles while the group output stalls.
 
 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -252,8 +254,15 @@ Pipeline
 The factor takes a group at most once every 8 cycles, the rate of tbr_qr,
 and shares its multipliers over those cycles. It is one fixed-latency
 pipeline that advances as a whole and stops only while its two-entry output
-FIFO is full and a result is due. ``o_grp_ready`` falls for 7 cycles after
-every group it takes.
+FIFO is full and a result is due. The spacing of groups is counted in cycles
+in which the pipeline advances:
+
+* ``o_grp_ready`` is low in every cycle in which the pipeline stands still,
+* after the factor takes a group, ``o_grp_ready`` stays low for the next 7
+  cycles in which the pipeline advances.
+
+Two groups are therefore at least 8 stages apart however the stops fall,
+which the shared lanes of each step need.
 
 ==============  ======  ===========================================================
 Part            Cycles  Work
@@ -339,6 +348,37 @@ and that irc=0 groups, erased REs and degenerate groups pass unchanged. With
 ``IRC_MODEL=1`` it compares every group, flag and RE bit for bit with the
 reference model's tbr_irc functions.
 
+Review cases
+~~~~~~~~~~~~
+
+The cases W1 to W6 of the whitening review (design review, Review of the
+whitening rework) run as directed cases of the same bench, one make target
+each, in both builds with seed 1. W5 needs the interrupt and runs as the
+top-level test ``irc_abort_pivot``. Each unit case applies every check
+above, compares every group, flag and RE bit for bit with the reference
+model, and adds its own check:
+
+===============  ==================================  ===========================================
+Target           Stimulus                            Added check
+===============  ==================================  ===========================================
+``test-irc-w1``  24 rounds of 24 groups with one     A group is taken at least 8 advancing cycles
+                 interferer. The first 8 rounds      after the last and never while the factor
+                 offer a group every 8 cycles into   stands still, and the factor stops at least
+                 a held group output, the others     once one advancing cycle after a group with
+                 add input gaps and 90% output       the next group offered
+                 stalls
+``test-irc-w2``  The review's W2 covariance, with    None. The precision bound applies at g = 1
+                 its RE as y and as H column 0
+``test-irc-w3``  The review's W3 covariance. One     An RE is flagged as saturated when float
+                 group has y = (-20,000, 20,000),    whitening with the model's q takes a part of
+                 the other has that vector as H      its y, or of a used H column of its group,
+                 column 0                            beyond the s16 range
+``test-irc-w4``  The review's W4 covariance          The pivot flag equals the floor rule of the
+                                                     Algorithm section applied to the exact
+                                                     Cholesky pivots of A
+``test-irc-w6``  The review's W6 covariance          None. The check of q applies
+===============  ==================================  ===========================================
+
 Results
 ~~~~~~~
 
@@ -357,4 +397,36 @@ Worst whitened H error, against its bound      0.49             0.48
 Worst whitened y error, against its bound      0.49             0.49
 Largest W part implied by q                    16391 to 32768   16388 to 32768
 =============================================  ===============  ===============
+
+The review cases gave the same outcome in both builds, and every group, flag
+and RE of them matched the reference model bit for bit. W1 holds, because
+the spacing rule of the Pipeline section is the one the RTL implements. The
+other four unit cases fail as the review predicted and stand in the
+known-issues list with their make targets.
+
+===============  ========  ==================================================================
+Target           Outcome   Seen
+===============  ========  ==================================================================
+``test-irc-w1``  passes    576 groups, no group taken early. The factor stopped one advancing
+                           cycle after a group 70 times (large) and 73 times (small), 51 and
+                           46 of them with the next group offered, and 16 and 17 times 2 to
+                           8 advancing cycles after a group
+``test-irc-w2``  fails     Whitened y and H column 0 are 164.0 LSB off where the bound
+                           allows 136.2 (1.205 of it)
+``test-irc-w3``  fails     3 REs whose float whitening clips, none flagged as saturated
+``test-irc-w4``  fails     Pivot flag raised on both groups, where the floor rule on the
+                           exact pivots raises none
+``test-irc-w6``  fails     Largest part of 2^17 L^-1 is 16,363.4, below the 16,368 that the
+                           check of q allows, with the whitened H at 0.055 of its bound
+===============  ========  ==================================================================
+
+The top-level test ``irc_abort_pivot`` (small build) sends one irc=1 job of
+two groups whose covariance has the row and column of antenna 0 cleared, so
+both groups load the pivot floor. It aborts carrier 0 as soon as the
+packet's TLAST is accepted and clears causes 5 and 6 once ``ABORT`` reads 0.
+The model raised cause 5 as the groups arrived, so it reads clear after
+that. ``ABORT`` read 0 in cycle 49, tbr_irc pulsed the flag in cycles 106 and
+114, and cause 5 read set. The test fails and stands
+in the known-issues list. No RE of the aborted job leaves the block, so no
+data is corrupted.
 

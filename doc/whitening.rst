@@ -420,13 +420,14 @@ Target           Outcome   Seen
                            check of q allows, with the whitened H at 0.055 of its bound
 ===============  ========  ==================================================================
 
-The top-level test ``irc_abort_pivot`` (small build) sends one irc=1 job of
+The top-level test ``irc_abort_pivot`` (both builds) sends one irc=1 job of
 two groups whose covariance has the row and column of antenna 0 cleared, so
 both groups load the pivot floor. It aborts carrier 0 as soon as the
 packet's TLAST is accepted and clears causes 5 and 6 once ``ABORT`` reads 0.
-The model raised cause 5 as the groups arrived, so it reads clear after
-that. ``ABORT`` read 0 in cycle 49, tbr_irc pulsed the flag in cycles 106 and
-114, and cause 5 read set. The test fails and stands
-in the known-issues list. No RE of the aborted job leaves the block, so no
-data is corrupted.
-
+The model raised cause 5 as the groups arrived, before the abort, so its
+cause 5 stays clear after the clear. In both builds ``ABORT`` read 0 in cycle
+49, tbr_irc pulsed the flag in cycles 106 and 114, and cause 5 read set. The
+test fails and stands in the known-issues list. No RE of the aborted job
+leaves the block, so no data is corrupted. The test is not yet in the test
+list of ``make test``, and these figures come from the top-level testbench
+run with ``+TEST=irc_abort_pivot``.

@@ -428,6 +428,5 @@ The model raised cause 5 as the groups arrived, before the abort, so its
 cause 5 stays clear after the clear. In both builds ``ABORT`` read 0 in cycle
 49, tbr_irc pulsed the flag in cycles 106 and 114, and cause 5 read set. The
 test fails and stands in the known-issues list. No RE of the aborted job
-leaves the block, so no data is corrupted. The test is not yet in the test
-list of ``make test``, and these figures come from the top-level testbench
-run with ``+TEST=irc_abort_pivot``.
+leaves the block, so no data is corrupted. The test runs in ``make test``
+in both builds.

@@ -214,7 +214,10 @@ worked through the note's integer steps and compared with a double-precision
 Cholesky factor of the same integer covariance. No make target was run for
 these figures. The latency of 77 and 75 cycles, one group in 8 cycles on two
 lanes per step, the 64-entry wait buffer, the word widths and the reciprocal
-square root held. The note has not yet been changed for the cases below.
+square root held. Each case was then run on the RTL as a directed test
+(whitening note, Review cases). W1 does not occur, because the RTL counts the
+gap in pipeline advances. W2 to W6 occur as the table says and stand in the
+known-issues list. Their fixes are proposals and have not been made.
 
 .. list-table::
    :header-rows: 1
@@ -235,10 +238,10 @@ square root held. The note has not yet been changed for the cases below.
        runs at most one stage behind A, and step 0 sends two updates to each
        lane in 5 cycles, which corrupts both factors.
      - high
-     - Count the gap after a group in pipeline advances, not in cycles, and
-       hold ``o_grp_ready`` low while the pipeline is stopped. The note
-       states the rule in that form.
-     - not covered
+     - None needed. The RTL counts the gap in cycles in which the pipeline
+       advances and holds ready low while it is stopped, and the whitening
+       note now states the rule that way.
+     - ``make test-irc-w1``, assertion ``a_spacing``
    * - W2
      - Four antennas with three interferers (covariance and RE below). The
        smallest Cholesky pivot is 12,599 squared LSB and the largest
@@ -252,7 +255,7 @@ square root held. The note has not yet been changed for the cases below.
        this case p_3 becomes 10,486 and the error 9. The bench adds
        covariances with R - 1 interferers whose eigenvalues span 50 to
        70 dB.
-     - not covered
+     - ``make test-irc-w2``, fails, known issue
    * - W3
      - Two antennas with d0 = d1 = 2^20 and b01 = 1,038,090 (correlation
        0.99) give q = 7 and row 1 of W = (-28,745, 29,035). An RE with
@@ -265,7 +268,7 @@ square root held. The note has not yet been changed for the cases below.
      - Flag an RE as saturated when a part of its whitened y clips, and
        every RE of a group whose whitened H clips. The interface note's
        definition of a saturated RE adds both cases.
-     - not covered
+     - ``make test-irc-w3``, fails, known issue
    * - W4
      - Four antennas with d_i = 2^28 and no correlation except
        b23 = 2^28 - 1,000. The covariance is positive definite and its last
@@ -279,7 +282,7 @@ square root held. The note has not yet been changed for the cases below.
        phi_(j+1) = max((phi_j p_j) >> s_j, 1), to compare each pivot in
        covariance units (here phi_3 = 32). Cause 5 of the interface note is
        reworded as a pivot below the floor, zero and negative included.
-     - not covered
+     - ``make test-irc-w4``, fails, known issue
    * - W5
      - Carrier 0's last group G loads the floor. tbr_irc takes G in cycle T,
        its TLAST is accepted by T + 2 and an abort of carrier 0 completes in
@@ -293,7 +296,7 @@ square root held. The note has not yet been changed for the cases below.
        rank flag is carried, and set cause 5 when that RE leaves the block.
        An aborted group then never raises it, and the interface note ties
        cause 5 to an output beat.
-     - not covered
+     - Top-level test ``irc_abort_pivot``, fails, known issue
    * - W6
      - Two antennas with d0 = 67,288,484, d1 = 6,083,988 and
        b01 = 20,233,092, real. The covariance is positive definite, its
@@ -304,7 +307,7 @@ square root held. The note has not yet been changed for the cases below.
      - low
      - Widen the check of q by the relative term of the precision bound, to
        (2^14 - 16)(1 - 2^-9 g) up to (2^15 + 16)(1 + 2^-9 g).
-     - not covered
+     - ``make test-irc-w6``, fails, known issue
 
 The covariance of W2 has the diagonal d = (44,529,954, 35,195,812,
 29,626,153, 67,319,951) and the upper entries b01 = 32,206,221 - 14,486,859j,

@@ -127,12 +127,12 @@ measurements and are not changed from results.
 | Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers | | 0.050%, 0.025%, 0 of groups; rank-2 75.7%, 90.5%, 96.9% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
 | tbr_qr latency and rate | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
 | tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 77 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
-| tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,491,159 cells, +1,367 and +1,488 ps, on an older RTL (see the known issues) | `make synth` (`synth-abstract UNIT=tbr_qr`) |
+| tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,340 and +1,488 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
 | Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
 | Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 17 of 18 pass: tbr_cmd, tbr_egr, tbr_disp and tbr_ing whole, and the parts tbr_srch_expand, tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_scale, tbr_qr_pivot, tbr_qr_cordic, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry. tbr_list has no verdict, and the unit shells are not laid out | `make pnr UNIT=<unit>` |
-| Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +171 and +426 ps, smallest link +605 ps, on an older RTL (see the known issues) | `make synth` |
-| Wall time of the whole-design synthesis and linked timing | well under two hours | 3 hours 27 minutes on a machine loaded about four times over, older RTL | `make synth` |
+| Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +74 and +396 ps, smallest link +605 ps | `make synth` |
+| Wall time of the whole-design synthesis and linked timing | well under two hours | 41 minutes on four cores (`taskset -c 0-3`) shared with builds of lower priority, beside a layout on the other four, 5,589 CPU seconds | `make synth` |
 | Proofs | | 29 pass: 19 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
 | Line and branch coverage, cover points | 90%, every point | 98.6% lines (3,126 of 3,169), 96.9% branches (863 of 891), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
@@ -145,7 +145,6 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 
 - The layout of `tbr_list` has no verdict. It was stopped for lack of memory before detailed routing, while other layouts ran. `tbr_list` is 7% past the 40,000-cell guide and is laid out whole with `PNR_MAX_CELLS=45000`. Its earlier run estimated +436.4 ps of setup slack at the slow corner after global routing.
 - tbr_srch, tbr_llr, tbr_rot, tbr_qr and tbr_irc are laid out by their parts only. The logic in each unit's own modules lies outside every laid-out part: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the arbitration, pairwise leaf order, best-leaf selection, LLR scaling and packing of tbr_llr, the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the other CORDIC stages of tbr_qr, and the glue of tbr_irc's factor and whitening modules. The layout of each unit as a shell with its parts as hard blocks has not been done, so these paths are timed only by the linked synthesis.
-- `make synth` read an older RTL (tbr_cmd before strobe-less writes became no-ops, tbr_irc before its factor pipeline was cut into parts, tbr_qr before its CORDIC shifts were rounded and its sideband registered, and tbr_rot with a 4-entry head FIFO) and took 3 hours 27 minutes on a machine loaded about four times over, with tbr_qr's Yosys run (3 hours 2 minutes) the longest chain. It has not run on this RTL, and tbr_qr has not been split into blocks that synthesize side by side.
 - tbr_irc and tbr_qr are simulated at gate level by parts only. The tbr_irc parts ran the top-level test on the RTL before the operand registers of `tbr_irc_apply_row`, and the tbr_irc shell has not run `irc_interferer`. The gate-level top-level test has not run on tbr_srch with our flop models.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.

@@ -80,6 +80,12 @@ The targets below run in ``make test``, except ``make accuracy``.
        the RE output 0.5 a cycle at line rate, and no port may be ready in
        reset
      - unit rates, reset
+   * - ``test-irc-w1`` to ``test-irc-w6``
+     - The tbr_irc bench, both builds, seed 1, on the cases of the whitening
+       review (whitening note, Review cases). W1 offers a group every 8
+       cycles into a held output and must never take a group while the
+       factor stands still. W2, W3, W4 and W6 are known issues
+     - whitening review
    * - ``test-srch``
      - One engine in each build. Phases cover every QAM and layer count,
        boundary ties, the cap before any leaf, a single layer with lists
@@ -384,6 +390,12 @@ long run is marked as such.
        antenna, and an all-zero one set the pivot cause. White noise and
        irc=0 leave it clear
      - loading floor
+   * - ``irc_abort_pivot``
+     - both
+     - A zero-pivot irc=1 job aborted as soon as its TLAST is accepted, with
+       causes 5 and 6 cleared once ``ABORT`` reads 0. Cause 5 must stay clear
+       as in the model. Known issue (review case W5)
+     - loading floor, abort
    * - ``irc_alternate``
      - both
      - irc=0 and irc=1 alternating by symbol, in opposite phase on the two

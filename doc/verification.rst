@@ -610,8 +610,8 @@ first cause that applies:
 The run prints, for each cause, the gap that would remain without the
 vectors of that cause. The causes overlap, so these figures do not add up.
 
-Results of ``make accuracy`` on the model with rounded CORDIC shifts, in
-which all ten checks passed:
+Results of ``make accuracy`` on the current model, in which the QR record
+carries the group shift of G in a field of its own. All ten checks passed:
 
 =====  ========  ==========  ========  ================================
 Seed   ML (dB)   Model (dB)  Gap (dB)  Gap without rank, cap hit,
@@ -632,8 +632,8 @@ INR dB   ML (dB)   irc=1 (dB)   Gap (dB)  irc=0 (dB)
 0        14.88     14.89        0.01      17.05
 10       15.84     15.84        0.00      24.56
 20       16.07     16.08        0.01      above 30
-30       16.06     16.09        0.02      above 30
-40       16.05     16.08        0.03      above 30
+30       16.06     16.08        0.02      above 30
+40       16.05     16.07        0.03      above 30
 =======  ========  ===========  ========  ===========
 
 No group loaded the pivot floor and no sample clipped. The run covers one

@@ -430,9 +430,11 @@ The line-rate tests (``perf``, ``perf_clean``, ``perf_full``,
 covariance and RE beats of each group of 4 so that REs arrive at 0.5 a cycle
 in the large build and 0.25 in the small build. Header beats are not paced,
 and the sink never stalls. A run fails when ``TREADY`` is low in any cycle
-between the first and the last source beat, or when an RE leaves more than
-1,024 cycles after its last input beat. An RE leaves when the output beat
-with its last LLR byte is accepted.
+between the first and the last source beat, when the REs accepted from the
+cycle of the first RE to that of the last fall short of that rate (both
+carriers together in the large build), or when an RE leaves more than 1,024
+cycles after its last input beat. An RE leaves when the output beat with its
+last LLR byte is accepted.
 
 Three further figures are printed and are not pass criteria:
 

@@ -610,6 +610,7 @@ task automatic perf_run(input int carriers, input int symbols, input int num_re,
   int pushed[CARRIERS];
   longint worst = 0, total = 0, count = 0, first_in = -1, last_in = 0;
   int sat, rank, cap, pos, over = 0, cap_hits = 0;
+  real in_rate;
   int group = 4;
   for (int c = 0; c < CARRIERS; c++) pushed[c] = 0;
   set_sink(100);
@@ -657,10 +658,10 @@ task automatic perf_run(input int carriers, input int symbols, input int num_re,
       if (first_in < 0 || in_cycle[c][i] < first_in) first_in = in_cycle[c][i];
       if (in_cycle[c][i] > last_in) last_in = in_cycle[c][i];
     end
+  in_rate = real'(count) / real'(last_in - first_in + 1);
   $display(
       "MEASURED %s: %0d REs, input rate %.3f RE/cycle, TREADY low %0d cycles, source stalled %0d cycles",
-      test_name, count, real'(count) / real'(last_in - first_in + 1), src_ready_low_cycles,
-      src_stall_cycles);
+      test_name, count, in_rate, src_ready_low_cycles, src_stall_cycles);
   for (int c = 0; c < CARRIERS; c++) begin
     int s, r, h;
     re_counts(c, s, r, h);
@@ -670,6 +671,8 @@ task automatic perf_run(input int carriers, input int symbols, input int num_re,
   $display("MEASURED %s: latency worst %0d cycles, mean %.1f cycles, %0d REs over %0d", test_name,
            worst, real'(total) / real'(count > 0 ? count : 1), over, LATENCY_TARGET);
   engine_report(test_name);
+  if (in_rate < LINE_RATE)
+    error($sformatf("input rate %.4f RE/cycle below the target of %.2f", in_rate, LINE_RATE));
   if (src_ready_low_cycles != 0)
     error($sformatf("TREADY low for %0d cycles at the target rate", src_ready_low_cycles));
   if (over != 0)

@@ -559,12 +559,14 @@ root table (0.4%).
 Results
 ~~~~~~~
 
-Measured with ``make test-qr`` at seeds 1, 22, 11, 33, 44, 55, 66 and 77
-(``QR_SEEDS``) in both builds, and at seeds 100 to 104 and 120 to 124 in the
-large build, in Verilator 5.052 with assertions on. Every decomposition and
-every lattice RE matched the reference model bit for bit in every run, the
-admission rule held in every cycle, and no rank flag disagreed with the float
-rule where its outcome was clear.
+Measured on the current RTL, in which the QR record carries the group shift
+of G in a field of its own, with ``make test-qr`` at seeds 1 and 22 (the
+default) and at seeds 11, 33, 44, 55, 66, 77, 100 to 104 and 120 to 124
+(``QR_SEEDS``), in both builds, in Verilator 5.052 with assertions on. Every
+decomposition and every lattice RE matched the reference model bit for bit in
+every run, the admission rule held in every cycle, and no rank flag disagreed
+with the float rule where its outcome was clear. The errors in the table are
+the worst over the seeds.
 
 ===================================================  ===============  ===============
 Figure                                               Large build      Small build
@@ -575,13 +577,15 @@ Groups outstanding, at most                          64               64
 tbr_rot output rate, groups of 4 REs at full rate    0.50 RE/cycle    0.50 RE/cycle
 Worst forward R error, against its tolerance         0.40             0.39
 Worst forward sigma G error, against its tolerance   0.50             0.42
-Worst backward error, against its tolerance          0.79             0.78
+Worst backward error, against its tolerance          0.79             0.79
 ===================================================  ===============  ===============
 
-``make test-qr-tiny`` passes at seed 1, with the worst forward sigma G error
-of its near-zero groups at 0.50 of the tolerance, and RTL and model agree bit
-for bit. Seeds 2, 3 and 4, run by hand on the same bench, gave 0.42, 0.48 and
-0.45. With floor shifts, 6 of these groups exceeded the tolerance at seed 1.
+``make test-qr-tiny`` passes at seed 1, and RTL and model agree bit for bit.
+Its worst forward sigma G error, over the near-zero groups and the seed's
+other groups together, is 0.50 of the tolerance. The large bench run with
+``+tiny_groups=3000`` and ``+seed=2``, ``+seed=3`` or ``+seed=4`` gives 0.43,
+0.48 and 0.47. With floor shifts, 6 of these groups exceeded the tolerance at
+seed 1.
 
 We chose the rounding on the model alone, outside any make target, with
 180,000 such groups (three seeds of 60,000) and the bench's float check:
@@ -603,7 +607,7 @@ every shifted term half up brings the mean sigma G error on these groups
 from 0.55 to 0.20 of the tolerance.
 
 The flag rates below count groups with at least one flagged layer, which is
-what the rank counter counts. They were measured with
+what the rank counter counts. They were measured on the current RTL with
 ``make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000``, on 8,000 groups a
 point.
 

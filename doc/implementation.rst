@@ -270,43 +270,44 @@ tbr_llr holds 15,790 cells, measured by ``make pnr`` with its parts as
 Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, run times on
 a shared machine and only a guide):
 
-=======================  ======  =====  ======  ========  ========  =======  =======  ========  ===  ========  ============
-Unit or part             Cells   Flops  Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
-=======================  ======  =====  ======  ========  ========  =======  =======  ========  ===  ========  ============
-tbr_cmd                  6,159   868    0       167.5     362.0     70.5     21.1     0         0    16 min    pass
-tbr_egr                  7,860   1,273  3       407.5     477.2     59.5     22.6     0         0    24 min    pass
-tbr_disp                 14,236  2,203  3       298.1     424.5     12.1     3.8      0         0    169 min   pass
-tbr_ing                  28,608  4,831  0       424.0     483.5     70.0     20.2     0         0    96 min    pass
-``tbr_srch_expand``      19,650  970    0       160.5     509.0     40.1     8.3      0         0    19 min    pass
-``tbr_list``                                                                                                   not finished
-``tbr_llr_leaf``         4,424   556    0       514.7     1094.7    90.3     31.0     0         0    28 min    pass
-``tbr_llr_bit``          1,301   90     0       915.0     1283.8    82.9     32.6     0         0    13 min    pass
-``tbr_rot_row``          30,568  1,312  0       478.5     1066.8    38.5     18.8     0         0    238 min   pass
-``tbr_qr_scale``         36,661  2,890  0       1022.1    1500.5    36.3     20.8     0         0    100 min   pass
-``tbr_qr_pivot``         24,822  1,273  6       211.0     956.1     47.3     17.9     0         0    206 min   pass
-``tbr_qr_cordic``        4,655   339    0       737.0     1190.6    57.7     30.7     0         0    34 min    pass
-``tbr_qr_out``           33,138  3,486  0       727.5     1194.9    37.9     22.9     0         0    56 min    pass
-``tbr_irc_apply_row``    33,431  1,238  0       1088.6    1367.6    91.0     19.3     0         0    126 min   pass
-``tbr_irc_buffer``       13,037  1,771  14      466.8     505.6     65.3     18.5     0         0    35 min    pass
-``tbr_irc_lane_half``    23,378  1,237  0       1036.8    1340.2    88.5     35.2     0         0    63 min    pass
-``tbr_irc_scale_root``   9,697   601    0       1100.9    1367.6    92.5     20.8     0         0    35 min    pass
-``tbr_irc_scale_entry``  11,498  757    0       157.3     923.5     87.2     32.5     0         0    30 min    pass
-=======================  ======  =====  ======  ========  ========  =======  =======  ========  ===  ========  ============
+=======================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ============
+Unit or part             Cells   Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
+=======================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ============
+tbr_cmd                  6,159   868     0       167.5     362.0     70.5     21.1     0         0    16 min    pass
+tbr_egr                  7,860   1,273   3       407.5     477.2     59.5     22.6     0         0    24 min    pass
+tbr_disp                 14,236  2,203   3       298.1     424.5     12.1     3.8      0         0    169 min   pass
+tbr_ing                  28,608  4,831   0       424.0     483.5     70.0     20.2     0         0    96 min    pass
+``tbr_srch_expand``      19,650  970     0       160.5     509.0     40.1     8.3      0         0    19 min    pass
+``tbr_list``             42,235  10,553  0       445.5     498.4     36.1     7.6      0         0    71 min    pass
+``tbr_llr_leaf``         4,424   556     0       514.7     1094.7    90.3     31.0     0         0    28 min    pass
+``tbr_llr_bit``          1,301   90      0       915.0     1283.8    82.9     32.6     0         0    13 min    pass
+``tbr_rot_row``          30,568  1,312   0       478.5     1066.8    38.5     18.8     0         0    238 min   pass
+``tbr_qr_scale``         36,661  2,890   0       1022.1    1500.5    36.3     20.8     0         0    100 min   pass
+``tbr_qr_pivot``         24,822  1,273   6       211.0     956.1     47.3     17.9     0         0    206 min   pass
+``tbr_qr_cordic``        4,655   339     0       737.0     1190.6    57.7     30.7     0         0    34 min    pass
+``tbr_qr_out``           33,138  3,486   0       727.5     1194.9    37.9     22.9     0         0    56 min    pass
+``tbr_irc_apply_row``    33,431  1,238   0       1088.6    1367.6    91.0     19.3     0         0    126 min   pass
+``tbr_irc_buffer``       13,037  1,771   14      466.8     505.6     65.3     18.5     0         0    35 min    pass
+``tbr_irc_lane_half``    23,378  1,237   0       1036.8    1340.2    88.5     35.2     0         0    63 min    pass
+``tbr_irc_scale_root``   9,697   601     0       1100.9    1367.6    92.5     20.8     0         0    35 min    pass
+``tbr_irc_scale_entry``  11,498  757     0       157.3     923.5     87.2     32.5     0         0    30 min    pass
+=======================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ============
 
-The layouts of tbr_cmd, tbr_egr, ``tbr_srch_expand``, ``tbr_qr_out`` and
-``tbr_irc_buffer`` read the current RTL. Those of tbr_ing, ``tbr_qr_scale`` and the three factor parts
-of tbr_irc read the RTL before the QR record got its own shift field, which
-changed no module of theirs. ``tbr_qr_out`` passes with its side value
+Every layout above read its module as released, or an earlier text of it
+with the same logic. Since the earlier runs, ``G_SHIFT_W`` moved from
+``tbr_qr_pkg`` to ``tbr_pkg`` with its value, the QR record got a shift field
+that no part but ``tbr_qr_out`` reads, ``tbr_fifo`` (in tbr_disp) forms its
+count from a wider sum cut to the same width, and ``tbr_fifo``, ``tbr_pkg``,
+``tbr_ram_1r1w`` and ``tbr_top`` were reformatted. ``tbr_qr_out`` passes with its side value
 registered inside the part. Without that register it missed setup by
 194.8 ps after global routing. ``tbr_irc_buffer`` is laid out at 25% utilization
 (``PART_ARGS_tbr_irc_buffer``), because at 40% the short rows between its 14
 macros left no site for a dummy clock load in CTS.
 
-``tbr_list`` (42,814 cells) was stopped for memory before detailed routing,
-so it has no verdict. The flow's estimate of the worst setup
-slack at WC after global routing is +436.4 ps for ``tbr_list``, from an
-earlier run (``make pnr``). The run times are those of a machine shared with other
-layouts and builds, and only a guide.
+``tbr_list`` (42,814 cells after synthesis) is 7% past the layout guide and
+is laid out with ``PNR_MAX_CELLS=45000``. Its detailed routing took 16.3 GB.
+The run times are those of a machine shared with other layouts and builds,
+and only a guide.
 
 Gate-level simulation
 ---------------------

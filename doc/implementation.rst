@@ -346,7 +346,7 @@ tbr_cmd   pass         fail, all cycles  pass, 736 cycles  6.4
 tbr_ing   pass         fail, all cycles  pass, 736 cycles  7.0
 tbr_rot   pass         fail, all cycles  pass, 736 cycles  18.2
 tbr_disp  pass         fail, all cycles  pass, 736 cycles  6.5
-tbr_srch  pass         fail, all cycles  not run
+tbr_srch  pass         fail, all cycles  pass, 736 cycles  6.9
 tbr_llr   pass         fail, all cycles  pass, 736 cycles  10.6
 tbr_egr   pass         fail, all cycles  pass, 736 cycles  6.7
 tbr_irc   by parts
@@ -354,10 +354,9 @@ tbr_qr    by parts
 ========  ===========  ================  ================  ==========
 
 ``smoke`` takes 736 cycles, as on the RTL. The tbr_cmd runs read tbr_cmd
-before strobe-less writes became no-ops. The tbr_rot runs are of the current RTL. With the platform's flop models the testbench build around the
-engine's netlist took 6.4 GB and 41.5 minutes, and the test did not end within
-the default ``TEST_TIMEOUT`` of 900 s, so a rerun needs a longer limit
-(``make gate-smoke UNIT=tbr_srch TEST_TIMEOUT=5400``).
+before strobe-less writes became no-ops. The tbr_rot and tbr_srch runs are of
+the release RTL. The engine's netlist holds 94,471 cells, and its testbench
+build took 4.9 GB.
 
 tbr_irc and tbr_qr are too large to simulate whole here (Icarus takes about
 13 KB per cell, and we allow it 4 GB), so they run as the netlists in
@@ -428,6 +427,5 @@ Not run
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five
   lanes, of its RE multiplier (``u_re_apply``), of the last step of tbr_qr and
   of its other 113 CORDIC stages. These stay at RTL level in all runs.
-- ``make gate-smoke UNIT=tbr_srch`` with our flop models.
 - ``irc_interferer`` on the tbr_irc shell, and any gate-level run of tbr_irc
   with the operand registers of ``tbr_irc_apply_row``.

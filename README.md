@@ -143,11 +143,12 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 
 ## Known issues
 
-- The layout of `tbr_list` has no verdict. It was stopped for lack of memory before detailed routing, while other layouts ran. `tbr_list` is 7% past the 40,000-cell guide and is laid out whole with `PNR_MAX_CELLS=45000`. Its earlier run estimated +436.4 ps of setup slack at the slow corner after global routing.
 - tbr_srch, tbr_llr, tbr_rot, tbr_qr and tbr_irc are laid out by their parts only. The logic in each unit's own modules lies outside every laid-out part: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the arbitration, pairwise leaf order, best-leaf selection, LLR scaling and packing of tbr_llr, the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the other CORDIC stages of tbr_qr, and the glue of tbr_irc's factor and whitening modules. The layout of each unit as a shell with its parts as hard blocks has not been done, so these paths are timed only by the linked synthesis.
 - tbr_irc and tbr_qr are simulated at gate level by parts only. The tbr_irc parts ran the top-level test on the RTL before the operand registers of `tbr_irc_apply_row`, and the tbr_irc shell has not run `irc_interferer`. The gate-level top-level test has not run on tbr_srch with our flop models.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
+- The whitening review found five cases that the RTL and the model still show, each a failing directed test in the known-issues list: the whitened error exceeds the whitening note's bound on a near-singular covariance at g = 1 (`test-irc-w2`, 164 LSB against 136), a whitened sample that clips leaves the RE's saturation flag clear (`test-irc-w3`), the pivot floor is compared with scaled-down pivots and can flag a positive pivot (`test-irc-w4`), the pivot cause can set after a finished abort of its carrier (`irc_abort_pivot`), and the bench's check of q is narrower than the bound (`test-irc-w6`). None corrupts the LLRs of an RE that leaves the block or hangs it. `doc/design_review.rst` gives the cases and the proposed fixes.
+- Mutant equivalence is proved with Yosys's `equiv_simple` and `equiv_induct` directly, not with eqy or mcy. eqy's SAT strategy with one partition per module proved M20 and M24, but took 10.6 GB on M17 in tbr_srch without a result, and split into its default partitions it was ended by the out-of-memory killer beside other runs, so it has not been tried to its end.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_pivot bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (187 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.

@@ -148,7 +148,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - The whitening review found five cases that the RTL and the model still show, each a failing directed test in the known-issues list: the whitened error exceeds the whitening note's bound on a near-singular covariance at g = 1 (`test-irc-w2`, 164 LSB against 136), a whitened sample that clips leaves the RE's saturation flag clear (`test-irc-w3`), the pivot floor is compared with scaled-down pivots and can flag a positive pivot (`test-irc-w4`), the pivot cause can set after a finished abort of its carrier (`irc_abort_pivot`), and the bench's check of q is narrower than the bound (`test-irc-w6`). None corrupts the LLRs of an RE that leaves the block or hangs it. `doc/design_review.rst` gives the cases and the proposed fixes.
-- Mutant equivalence is proved with Yosys's `equiv_simple` and `equiv_induct` directly, not with eqy or mcy. eqy's SAT strategy with one partition per module proved M20 and M24, but took 10.6 GB on M17 in tbr_srch without a result, and split into its default partitions it was ended by the out-of-memory killer beside other runs, so it has not been tried to its end.
+- Mutant equivalence is proved with Yosys's `equiv_simple` and `equiv_induct` directly, not with eqy or mcy. eqy's SAT strategy with one partition per module proved M20 and M24. On M17 (tbr_srch) the out-of-memory killer ended both runs beside other jobs, the first at 10.6 GB and the second with eqy's default partitions, so eqy has not been tried there to its end.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_pivot bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (187 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.

@@ -342,21 +342,21 @@ Measured with ``make gate-check``, with and without ``+no_reset``, and
 ========  ===========  ================  ================  ==========
 Unit      Reset check  ``+no_reset``     ``smoke``         Build, min
 ========  ===========  ================  ================  ==========
-tbr_cmd   pass         fail, all cycles  pass, 736 cycles  6.4
-tbr_ing   pass         fail, all cycles  pass, 736 cycles  7.0
+tbr_cmd   pass         fail, all cycles  pass, 736 cycles  1.6
+tbr_ing   pass         fail, all cycles  pass, 736 cycles  2.1
 tbr_rot   pass         fail, all cycles  pass, 736 cycles  18.2
-tbr_disp  pass         fail, all cycles  pass, 736 cycles  6.5
+tbr_disp  pass         fail, all cycles  pass, 736 cycles  1.7
 tbr_srch  pass         fail, all cycles  pass, 736 cycles  6.9
-tbr_llr   pass         fail, all cycles  pass, 736 cycles  10.6
-tbr_egr   pass         fail, all cycles  pass, 736 cycles  6.7
+tbr_llr   pass         fail, all cycles  pass, 736 cycles  3.4
+tbr_egr   pass         fail, all cycles  pass, 736 cycles  1.4
 tbr_irc   by parts
 tbr_qr    by parts
 ========  ===========  ================  ================  ==========
 
-``smoke`` takes 736 cycles, as on the RTL. The tbr_cmd runs read tbr_cmd
-before strobe-less writes became no-ops. The tbr_rot and tbr_srch runs are of
-the release RTL. The engine's netlist holds 94,471 cells, and its testbench
-build took 4.9 GB.
+``smoke`` takes 736 cycles, as on the RTL. Every row is of the release RTL.
+The builds of tbr_cmd, tbr_ing, tbr_disp, tbr_llr and tbr_egr found the
+testbench's objects in the compiler cache, and the others did not. The
+engine's netlist holds 94,471 cells, and its testbench build took 4.9 GB.
 
 tbr_irc and tbr_qr are too large to simulate whole here (Icarus takes about
 13 KB per cell, and we allow it 4 GB), so they run as the netlists in

@@ -85,36 +85,33 @@ under each RAM owner (``MACRO_OWNERS_<unit>``). It fails on a latch, a
 negative setup slack or an owner without a macro. tbr_list is synthesized
 inside tbr_srch.
 
-Measured with ``make synth-unit`` (large build, slack in ps, hold before any
-repair, "Internal" is register to register at WC):
+Measured with ``make synth``, whose netlists of tbr_irc, tbr_qr and the
+engine are checked by ``make synth-abstract`` inside it, and with
+``make synth-unit`` on the netlists of the same run for the other units
+(large build, slack in ps, hold before any repair, "Internal" is register to
+register at WC):
 
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 Unit      Cells      Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal  Result
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
-tbr_cmd   9,019      1,589   0       236.5     399.3     38.4     -6.5     1982.5    pass
-tbr_ing   32,208     5,603   0       982.1     1316.9    37.8     -6.8     1795.7    pass
-tbr_irc   1,093,701  54,108  22      556.9     1204.9    0.0      -6.8     1188.7    pass
-tbr_qr    1,491,442  98,637  48      1367.2    1487.8    32.6     -6.4     1517.4    pass
-tbr_rot   100,066    13,986  8       1091.6    1438.1    0.0      0.0      1091.6    pass
+tbr_cmd   9,197      1,590   0       195.9     379.7     38.4     -6.4     1918.4    pass
+tbr_ing   32,268     5,603   0       982.1     1316.9    37.8     -6.8     1728.9    pass
+tbr_irc   1,155,798  57,833  22      556.9     1204.9    0.0      -6.8     1281.8    pass
+tbr_qr    1,489,863  98,737  48      1339.6    1488.2    32.6     -6.4     1532.4    pass
+tbr_rot   118,881    17,600  8       1152.6    1420.9    0.0      0.0      1152.6    pass
 tbr_disp  37,391     6,230   14      114.8     336.6     0.0      -6.4     1357.1    pass
 tbr_srch  149,726    29,849  0       229.4     391.1     64.9     5.5      1072.6    pass
-tbr_llr   262,302    19,367  0       633.8     1150.3    37.8     -6.8     1224.8    pass
+tbr_llr   292,439    19,738  0       828.7     1251.2    37.8     -6.8     993.1     pass
 tbr_egr   24,538     3,452   12      301.9     425.9     0.0      -6.4     1383.9    pass
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 
-Five rows read an older RTL. tbr_cmd was synthesized before an APB write with
-no strobe bit set became a no-op, tbr_irc before its factor pipeline was cut
-into parts and its whitening products got operand registers, and tbr_qr before
-its CORDIC shifts were rounded. tbr_rot was synthesized before its credits and
-head FIFO were resized and its rows moved into ``tbr_rot_row``, and tbr_llr
-before its leaves and bits moved into ``tbr_llr_leaf`` and ``tbr_llr_bit``.
-
-The smallest margin, in tbr_disp from ``i_epoch`` to ``o_search``, is on a
-path through the unit without a register, so it carries both port budgets. The
-engine's worst path (``i_epoch`` to ``o_load_ready``) is of the same kind. The
-48 macros of tbr_qr are 26 for the reorder RAMs, 6 for the tag delay lines, 2
-for the sideband and 14 for the output buffer, and its CORDIC data path holds
-80% of its cells.
+Every row reads the release RTL. The smallest margin, in tbr_disp from
+``i_epoch`` to ``o_search``, is on a path through the unit without a
+register, so it carries both port budgets. The engine's worst path
+(``i_epoch`` to ``o_load_ready``) is of the same kind. The 48 macros of
+tbr_qr are 26 for the reorder RAMs, 6 for the tag delay lines, 2 for the
+sideband and 14 for the output buffer, and its CORDIC data path holds 80% of
+its cells.
 
 Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -132,8 +129,8 @@ The engine, tbr_qr and tbr_irc enter as views from ``make synth-abstract``
 model per corner and a LEF outline without changing the netlist. The model
 carries no clock latency, which the linked top supplies. Paths inside a
 view are judged by the unit's check, and a unit that fails it fails the linked
-run. The views of tbr_qr and tbr_irc take 9.3 and 7.5 GB, so they are made one
-at a time. The other units are linked with their real logic.
+run. The views of tbr_qr and tbr_irc are made one at a time, because each
+takes several gigabytes. The other units are linked with their real logic.
 
 For each link (``LINKS_tbr_top``) the summary gives the worst setup and hold
 path from a register of the sender to a register of the receiver, where a view
@@ -141,23 +138,24 @@ counts as one register. A link without registers on either side, or without a
 timed path, fails the run. There is no link from tbr_egr to tbr_llr, because
 the LLR ready of tbr_egr is its reset alone.
 
-``make synth`` passes. It read tbr_irc before its factor pipeline was cut into
-parts, tbr_qr before its CORDIC shifts were rounded, tbr_rot with a 4-entry
-head FIFO and tbr_cmd before strobe-less writes became no-ops. The linked
-design holds 5,505,259 cells, 685,178 flops and 104 macros, with the views
-counted per instance (tbr_srch 149,726 cells, tbr_irc 1,103,097 and tbr_qr
-1,491,159). Its worst setup slack is +171.0 ps at WC and +425.6 ps at BC, both
-from the APB input ``i_psel``, at WC into the reorder state of tbr_egr. Its
-worst hold figure, -6.4 ps at BC on ``o_m_tuser[22]``, comes before any clock
-tree or hold repair.
+``make synth`` passes on the release RTL. The linked design holds 5,555,991
+cells, 688,385 flops and 104 macros, with the views counted per instance
+(tbr_srch 149,726 cells, tbr_irc 1,155,798 and tbr_qr 1,489,863). Its worst
+setup slack is +74.1 ps at WC, from the APB input ``i_penable`` into the
+reorder state of tbr_egr, and +396.0 ps at BC, from ``i_penable`` to
+``o_prdata``. Its worst hold figure, -6.4 ps at BC on ``o_m_tuser[22]``,
+comes before any clock tree or hold repair.
 
-The run took 3 hours 27 minutes on 8 cores loaded about four times over, where
-Yosys had the CPU for 13 to 32% of its wall time. The longest chain was
-tbr_qr, with 3 hours 2 minutes of Yosys at a peak of 4.96 GB, 13 minutes for
-its view and 11 minutes of linked timing. Yosys took 2 hours 37 minutes on
-tbr_irc (2.43 GB), 1 hour 21 minutes on tbr_llr (1.31 GB), 1 hour 18 minutes
-on tbr_rot (0.37 GB), 1 hour 7 minutes on tbr_srch (0.45 GB) and up to 12
-minutes on each other unit. No process of the run went past 7.96 GB.
+The run took 41 minutes 5 seconds and 5,589 CPU seconds, pinned to four of
+the eight cores (``taskset -c 0-3``, ``SYN_JOBS=4``, ``SYN_CORES=4``), while
+a layout ran on the other four and builds at the lowest priority took what
+was left. For its first ten minutes those builds still had equal shares,
+because the kernel grouped the scheduling by session. The longest chain was
+tbr_qr, with 30 minutes of Yosys (1,335 CPU seconds, 3.4 GB), 4 minutes for
+its view and 7 minutes of linked timing.
+Yosys took 26 minutes on tbr_irc (2.6 GB), 12 on tbr_llr, 10 on tbr_rot, 9 on
+tbr_srch and up to 2 on each other unit. No process of the run went past
+9.6 GB.
 
 Measured with ``make synth`` (slack in ps, before placement, hold reported
 only, ``u_srch`` for the sixteen ``g_engine.u_srch``):
@@ -165,19 +163,19 @@ only, ``u_srch`` for the sixteen ``g_engine.u_srch``):
 =================================  ================================  ========  ========  =======  =======
 Link                               Signals                           Setup WC  Setup BC  Hold WC  Hold BC
 =================================  ================================  ========  ========  =======  =======
-``u_cmd`` to ``u_ing``             Descriptor view, epochs, abort    1690.2    2216.7    157.5    77.6
-``u_ing`` to ``u_cmd``             Descriptor pop, framing counts    1993.8    2368.9    111.6    54.7
+``u_cmd`` to ``u_ing``             Descriptor view, epochs, abort    1554.8    2148.2    157.6    77.7
+``u_ing`` to ``u_cmd``             Descriptor pop, framing counts    1947.4    2341.2    111.6    54.7
 ``u_ing`` to ``u_irc``             Group and RE records              1139.6    2053.6    92.7     18.7
-``u_irc`` to ``u_ing``             Group and RE ready                2031.1    2188.4    277.5    250.8
+``u_irc`` to ``u_ing``             Group and RE ready                2029.4    2187.2    277.5    250.8
 ``u_irc`` to ``u_cmd``             Pivot flags                       2564.9    2592.7    107.0    96.6
-``u_irc`` to ``u_qr``              Whitened group record             2345.9    2361.7    202.5    175.3
-``u_qr`` to ``u_irc``              Group ready                       2403.0    2491.6    196.5    164.2
-``u_irc`` to ``u_rot``             Whitened RE record                2240.0    2374.6    217.7    181.5
-``u_rot`` to ``u_irc``             RE ready                          2271.2    2504.8    204.6    97.4
-``u_qr`` to ``u_rot``              QR record                         2337.8    2478.3    128.8    107.8
-``u_rot`` to ``u_qr``              QR ready                          2291.5    2497.1    179.2    88.4
-``u_rot`` to ``u_disp``            Rotated RE record                 1684.5    2242.8    119.5    31.1
-``u_disp`` to ``u_rot``            Rotated RE ready                  2071.2    2406.8    238.3    116.5
+``u_irc`` to ``u_qr``              Whitened group record             2346.5    2361.7    201.9    175.1
+``u_qr`` to ``u_irc``              Group ready                       2408.8    2496.6    185.8    155.4
+``u_irc`` to ``u_rot``             Whitened RE record                2244.2    2374.6    217.7    169.4
+``u_rot`` to ``u_irc``             RE ready                          2247.1    2491.2    197.7    92.3
+``u_qr`` to ``u_rot``              QR record                         2307.1    2463.9    128.8    107.8
+``u_rot`` to ``u_qr``              QR ready                          2274.6    2499.1    195.9    94.1
+``u_rot`` to ``u_disp``            Rotated RE record                 1688.5    2244.1    119.5    31.1
+``u_disp`` to ``u_rot``            Rotated RE ready                  2128.9    2431.4    249.2    123.1
 ``u_cmd`` to ``u_disp``            Epochs                            1401.3    1937.7    149.7    77.1
 ``u_disp`` to ``u_srch``           Search record, load valid         1849.2    2299.9    187.9    94.4
 ``u_srch`` to ``u_disp``           Load ready                        604.5     1023.2    1407.2   1302.0
@@ -188,8 +186,8 @@ Link                               Signals                           Setup WC  S
 ``u_disp`` to ``u_llr``            Erased RE bypass                  2002.5    2370.5    133.4    65.6
 ``u_llr`` to ``u_disp``            Refund                            1344.9    2056.4    161.4    76.4
 ``u_llr`` to ``u_egr``             LLR record                        1593.0    2235.2    110.1    26.9
-``u_cmd`` to ``u_egr``             Epochs, abort                     1119.1    1950.4    149.6    77.1
-``u_egr`` to ``u_cmd``             Abort done, counter events        1777.7    2264.4    163.0    78.7
+``u_cmd`` to ``u_egr``             Epochs, abort                     1008.1    1889.9    149.6    77.1
+``u_egr`` to ``u_cmd``             Abort done, counter events        1747.9    2247.7    163.2    78.8
 ``u_egr`` to ``u_disp``            Slot free                         2139.4    2440.1    198.2    94.1
 =================================  ================================  ========  ========  =======  =======
 
@@ -415,17 +413,12 @@ from the first edge with or without reset.
 Not run
 -------
 
-- ``make synth`` and ``make synth-unit`` on the current tbr_cmd, tbr_irc,
-  tbr_qr and tbr_rot, and ``make synth-unit`` on the current tbr_llr.
-- ``make synth`` on a quiet machine, so its wall time against the aim of well
-  under two hours is not known.
-- ``make pnr`` to its end on ``tbr_list``, and ``make pnr-parts`` as one
-  target.
-- Layout of the unit shells.
+- ``make synth`` on a machine that runs nothing else. Its wall time was taken
+  on four cores pinned to it, beside a layout and builds of lower priority.
+- ``make pnr`` over every unit as one target, and ``make pnr-parts`` as one
+  target. Each unit and part was laid out with its own ``make pnr``.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as
   whole netlists.
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five
   lanes, of its RE multiplier (``u_re_apply``), of the last step of tbr_qr and
   of its other 113 CORDIC stages. These stay at RTL level in all runs.
-- ``irc_interferer`` on the tbr_irc shell, and any gate-level run of tbr_irc
-  with the operand registers of ``tbr_irc_apply_row``.

@@ -149,6 +149,10 @@ synth-check-%: synth-part-%
 # takes about an hour per 30,000 cells here, so the size is checked before
 # placement starts.
 PNR_MAX_CELLS ?= 40000
+# The lists of one engine do not split further, so tbr_list is laid out whole
+# 7% past the guide. Its detailed routing takes about 16 GB.
+PNR_MAX_CELLS_tbr_list := 45000
+PNR_LIMIT = $(or $(PNR_MAX_CELLS_$(UNIT)),$(PNR_MAX_CELLS))
 PNR_PARTS_tbr_srch := tbr_srch_expand tbr_list
 PNR_PARTS_tbr_irc := tbr_irc_apply_row tbr_irc_buffer tbr_irc_lane_half tbr_irc_scale_root \
   tbr_irc_scale_entry
@@ -169,6 +173,26 @@ PART_ARGS_tbr_irc_buffer := SYNTH_SLANG_ARGS="-G WIDTH=868 -G DEPTH=32" CORE_UTI
 PART_ARGS_tbr_irc_lane_half := SYNTH_SLANG_ARGS="-G PART=0"
 PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
 
+# Without UNIT, make pnr lays out the whole small build, one unit or part at
+# a time, and collects the verdicts at the end
+PNR_WHOLE := tbr_cmd tbr_egr tbr_disp tbr_ing
+PNR_SPLIT := tbr_srch tbr_llr tbr_rot tbr_qr tbr_irc
+PNR_BLOCKS := $(PNR_WHOLE) $(foreach unit,$(PNR_SPLIT),$(PNR_PARTS_$(unit)))
+
+ifeq ($(origin UNIT),file)
+pnr:
+	-@for unit in $(PNR_WHOLE); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr UNIT=$$unit; \
+	done
+	-@for unit in $(PNR_SPLIT); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-parts UNIT=$$unit; \
+	done
+	@failed=""; for block in $(PNR_BLOCKS); do \
+	  grep -qx "result PASS" $(SYN_BUILD)/small-$$block/route.summary 2>/dev/null || failed="$$failed $$block"; \
+	done; \
+	[ -z "$$failed" ] || { echo "layout failed for:$$failed"; exit 1; }
+	@echo "layout of $(words $(PNR_BLOCKS)) units and parts: result PASS"
+else
 # A part can set its own flow variables in PART_ARGS_<module>, such as the
 # parameters of the instance it stands for (SYNTH_SLANG_ARGS=-G...). They
 # apply to the layout alone, never to the large build's synthesis. The flow
@@ -179,10 +203,11 @@ pnr:
 	$(call orfs,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small) $(PART_ARGS_$(UNIT)) synth
 	@cells=$$(awk '/ cells$$/ { count = $$1 } END { print count + 0 }' $(PNR_STAT)); \
 	echo "$(UNIT) small build, synthesis: $$cells cells"; \
-	[ $$cells -gt 0 ] && [ $$cells -le $(PNR_MAX_CELLS) ] || \
-	  { echo "$(UNIT) is past $(PNR_MAX_CELLS) cells, $(if $(PNR_PARTS_$(UNIT)),lay out its parts with make pnr-parts,and it has no parts)"; exit 1; }
+	[ $$cells -gt 0 ] && [ $$cells -le $(PNR_LIMIT) ] || \
+	  { echo "$(UNIT) is past $(PNR_LIMIT) cells, $(if $(PNR_PARTS_$(UNIT)),lay out its parts with make pnr-parts,and it has no parts)"; exit 1; }
 	$(call orfs,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small) $(PART_ARGS_$(UNIT)) route
 	$(call sta_check,$(SYN_BUILD)/small-$(UNIT),$(UNIT),small,route,,$(PART_ARGS_$(UNIT)))
+endif
 
 # Every part is laid out, and the verdicts are collected at the end
 pnr-parts:

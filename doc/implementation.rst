@@ -72,8 +72,8 @@ The exceptions are these:
 - In the linked timing, the engine, tbr_qr and tbr_irc enter as abstract
   views, because with their real logic the linked design holds about 4.6
   million cells and OpenROAD reached 23.1 GB before timing a path.
-- ``tbr_list`` is 7% past the layout guide and is laid out whole with
-  ``PNR_MAX_CELLS=45000``.
+- ``tbr_list`` is 7% past the layout guide and is laid out whole, with a
+  limit of 45,000 cells of its own (``PNR_MAX_CELLS_tbr_list``).
 
 Synthesis
 ---------
@@ -204,8 +204,11 @@ gives the count alone). It then routes, extracts parasitics with OpenRCX and
 checks that each signal net has a wire, that the router left no DRC marker,
 and that no setup or hold slack is negative at either corner.
 
-A unit past the limit is laid out by parts with
-``make pnr-parts UNIT=<unit>``. A part is one copy of a block that the unit
+``make pnr`` without ``UNIT`` lays out the whole small build one block at a
+time: tbr_cmd, tbr_egr, tbr_disp and tbr_ing whole and the other units by
+their parts. It passes only if every one of them passes, and it has not been
+run as one target here, because it would take most of a day. A unit past
+the limit is laid out by parts with ``make pnr-parts UNIT=<unit>``. A part is one copy of a block that the unit
 repeats, synthesized as a top with the parameters of its largest instance
 (``PART_ARGS_<module>`` in ``syn/syn.mk``). The shell, which is the unit's
 module with the glue of its intermediate modules, is not laid out, because the
@@ -302,8 +305,8 @@ registered inside the part. Without that register it missed setup by
 (``PART_ARGS_tbr_irc_buffer``), because at 40% the short rows between its 14
 macros left no site for a dummy clock load in CTS.
 
-``tbr_list`` (42,814 cells after synthesis) is 7% past the layout guide and
-is laid out with ``PNR_MAX_CELLS=45000``. Its detailed routing took 16.3 GB.
+``tbr_list`` (42,814 cells after synthesis) is 7% past the layout guide, and
+its detailed routing took 16.3 GB.
 The run times are those of a machine shared with other layouts and builds,
 and only a guide.
 
@@ -415,8 +418,8 @@ Not run
 
 - ``make synth`` on a machine that runs nothing else. Its wall time was taken
   on four cores pinned to it, beside a layout and builds of lower priority.
-- ``make pnr`` over every unit as one target, and ``make pnr-parts`` as one
-  target. Each unit and part was laid out with its own ``make pnr``.
+- ``make pnr`` without ``UNIT``, and ``make pnr-parts``, as one target. Each
+  unit and part was laid out with its own ``make pnr UNIT=<unit>``.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as
   whole netlists.
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five

@@ -92,7 +92,7 @@ the mutant builds and repeated runs cheap.
 | `make synth-engine`, `make place-engine` | One engine synthesized and timed, before and after placement |
 | `make synth` | The whole large build synthesized unit by unit, linked and timed at both corners (`make synth-abstract` and `make synth-link` run its steps alone) |
 | `make synth-unit UNIT=...` | One unit of the large build synthesized and timed |
-| `make pnr UNIT=...`, `make pnr-parts UNIT=...` | One unit of the small build, or its parts, through detailed routing |
+| `make pnr` | Every unit of the small build, whole or by its parts, through detailed routing (`UNIT=...` for one unit or part, `make pnr-parts UNIT=...` for the parts of one unit) |
 | `make gate-check UNIT=...`, `make gate-smoke UNIT=...` | One unit's small-build netlist from X through reset, or in place of its RTL in the top-level `smoke` test (`PART=...` for a part of tbr_irc or tbr_qr) |
 
 `doc/implementation.rst` describes the flow targets and their results.

@@ -383,12 +383,12 @@ giving the cycles of each test):
 Netlist             Instance                                        Cells    Check  ``+no_reset``  Top level
 ==================  ==============================================  =======  =====  =============  ==========
 ``tbr_irc``         Unit module, factor and multipliers as boxes     46,047   pass   fail, all      736
-``tbr_irc_factor``  ``u_factor``, steps and scaling as boxes        29,296   pass   fail, all      736, 1,733
-``tbr_irc_step``    ``u_factor.g_step[0].u_step``, ``STEP=0``       19,018   pass   fail, 0 to 10  736, 1,733
-``tbr_irc_lane``    ``u_factor.g_step[0].u_step.g_lane[0].u_lane``  78,591   pass   fail, 0 to 3   736, 1,733
+``tbr_irc_factor``  ``u_factor``, steps and scaling as boxes        28,945   pass   fail, all      736, 1,734
+``tbr_irc_step``    ``u_factor.g_step[0].u_step``, ``STEP=0``       19,018   pass   fail, 0 to 10  736, 1,734
+``tbr_irc_lane``    ``u_factor.g_step[0].u_step.g_lane[0].u_lane``  78,591   pass   fail, 0 to 3   736, 1,734
 ``tbr_irc_scale``   ``u_factor.u_scale``                            229,872  pass   fail, 0 to 15  736, 1,733
 ``tbr_irc_apply``   ``u_group_apply``, ``SIDE_W=2``                 155,570  pass   fail, 0        736, 1,733
-``tbr_qr``          Unit module, scale, steps and output as boxes    1,604    pass   fail, all      736
+``tbr_qr``          Unit module, scale, steps and output as boxes    1,611    pass   fail, all      736
 ``tbr_qr_scale``    ``u_scale``                                     55,626   pass   fail, all      736
 ``tbr_qr_step``     ``g_step[0].g_first.u_step``, ``STEP=0``        2,454    pass   fail, all      736
 ``tbr_qr_pivot``    ``g_step[0].g_first.u_step.u_pivot``            26,692   pass   fail, all      736

@@ -153,7 +153,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (187 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.
 - The QR bench's forward error bounds for R and G include the conditioning of the rows above, a widening made after seed 55 exceeded the previous bound while the backward error check passed.
-- The engine proofs are bounded (20 cycles in the small build, 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (16 and 12 cycles) and the tbr_ing progress proof (40 cycles, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
+- The engine proofs are bounded (depth 20 in the small build and 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (depths 16 and 12) and the tbr_ing progress proof (depth 40, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
 - The SVA copies of the proofs run in Verilator in the small build only, so the large build's properties (the two-carrier abort cases of tbr_disp with tbr_egr among them) are checked by the proofs alone.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.
 - `.ci/run` takes 40.3 minutes on 2 cores against the aim of half an hour. The large testbench build and the top-level tests after it form the longest chain. It was timed before the instrumented top-level builds dropped the gate optimization. With it, `.ci/run` took 3,799 CPU seconds on 8 cores, and it has not been timed on 2 cores.

@@ -195,6 +195,79 @@ pnr-parts:
 	done; \
 	[ -z "$$failed" ] || { echo "layout of $(UNIT) failed for:$$failed"; exit 1; }
 
+# LAYOUT BY BLOCKS
+# The shell of a unit is laid out whole, with each part of PNR_PARTS_<unit>
+# as a hard block. The blocks are laid out first, in the shell's own work
+# folder under the nickname <unit>_<part>, as the flow's BLOCKS would place
+# them, and each is judged on its own route like make pnr judges a part. A
+# block that fails its check still gets its views, so that the shell is laid
+# out, and the shell's check then fails on the block's summary.
+#
+# BLOCKS itself is not set, because it feeds one <block>_typ.lib to both
+# corners, while the abstract step writes <block>_WC.lib and <block>_BC.lib
+# under CORNERS. The views enter through the TBR_BLOCK variables instead, so
+# each corner gets its own timing model. The shell then names the platform's
+# BLOCKS power grid itself, which the platform picks only when BLOCKS is set.
+.PHONY: pnr-shell pnr-block
+
+SHELL_DIR = $(SYN_BUILD)/shell-$(UNIT)
+SHELL_PARTS = $(PNR_PARTS_$(UNIT))
+SHELL_STAT = $(SHELL_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
+PDN_DIR = $(FLOW_HOME)/platforms/asap7/openRoad/pdn
+block_results = $(abspath $(SHELL_DIR))/results/asap7/$(UNIT)_$(1)/base
+
+# A block routes on M2 to M5 only. Its own grid has its power pins on M5, so
+# M6 and M7 stay free above it for the shell's M6 stripes, which connect to
+# those pins, and for the shell's wires across the block.
+block_args = DESIGN_NICKNAME=$(UNIT)_$(1) PDN_TCL=$(PDN_DIR)/BLOCK_grid_strategy.tcl \
+  MAX_ROUTING_LAYER=M5 $(PART_ARGS_$(1))
+
+# A shell with RAM macros of its own also joins their M4 supply pins
+SHELL_PDN = $(if $(MACRO_OWNERS_$(UNIT)),$(CURDIR)/syn/shell_pdn.tcl,$(PDN_DIR)/BLOCKS_grid_strategy.tcl)
+
+# The parts enter synthesis as black boxes of the flow, so every instance gets
+# the ports of the first, and one block stands for every instance. These parts
+# have instances with other parameters than their layout, so their units
+# cannot be laid out this way (tbr_qr_pivot of the later steps, the tbr_qr_cordic
+# stages of other sizes, tbr_irc_apply_row at rows 0 to 2, the RE wait buffer
+# of tbr_irc and the imaginary lane halves).
+SHELL_MIXED_PARTS := tbr_qr_pivot tbr_qr_cordic tbr_irc_apply_row tbr_irc_buffer tbr_irc_lane_half
+# The core margin is 2 um against the flow's 1 um, because the block grid's
+# M5 and M6 core rings need 1.7 um between core and die.
+SHELL_ARGS = SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(SHELL_PARTS)" PDN_TCL=$(SHELL_PDN) CORE_MARGIN=2 \
+  TBR_BLOCK_LEFS="$(foreach part,$(SHELL_PARTS),$(call block_results,$(part))/$(part).lef)" \
+  TBR_BLOCK_LIBS_WC="$(foreach part,$(SHELL_PARTS),$(call block_results,$(part))/$(part)_WC.lib)" \
+  TBR_BLOCK_LIBS_BC="$(foreach part,$(SHELL_PARTS),$(call block_results,$(part))/$(part)_BC.lib)"
+SHELL_SUMMARIES = TBR_BLOCK_SUMMARIES="$(foreach part,$(SHELL_PARTS),$(part)=$(abspath $(SHELL_DIR))/$(part).summary)"
+
+pnr-shell:
+	@test -n "$(SHELL_PARTS)" || { echo "$(UNIT) has no parts, use make pnr"; exit 1; }
+	@test -z "$(filter $(SHELL_MIXED_PARTS),$(SHELL_PARTS))" || \
+	  { echo "$(filter $(SHELL_MIXED_PARTS),$(SHELL_PARTS)) of $(UNIT) differ by instance"; exit 1; }
+	@mkdir -p $(SHELL_DIR)
+	-@for part in $(SHELL_PARTS); do \
+	  rm -f $(SHELL_DIR)/$$part.summary; \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-block UNIT=$(UNIT) BLOCK=$$part; \
+	  mv -f $(SHELL_DIR)/route.summary $(SHELL_DIR)/$$part.summary; \
+	done
+	$(call orfs,$(SHELL_DIR),$(UNIT),small) $(SHELL_ARGS) synth
+	@cells=$$(awk '/ cells$$/ { count = $$1 } END { print count + 0 }' $(SHELL_STAT)); \
+	echo "$(UNIT) shell, synthesis: $$cells cells and $(words $(SHELL_PARTS)) kinds of block"; \
+	[ $$cells -gt 0 ] && [ $$cells -le $(PNR_MAX_CELLS) ] || \
+	  { echo "the shell of $(UNIT) is past $(PNR_MAX_CELLS) cells"; exit 1; }
+	$(call orfs,$(SHELL_DIR),$(UNIT),small) $(SHELL_ARGS) route
+	$(call sta_check,$(SHELL_DIR),$(UNIT),small,route,,$(SHELL_ARGS) $(SHELL_SUMMARIES))
+
+# One block and its views, judged on its route. The views are written from
+# the finished block with its extracted parasitics.
+pnr-block:
+	@mkdir -p $(SHELL_DIR)
+	$(call orfs,$(SHELL_DIR),$(BLOCK),small) $(call block_args,$(BLOCK)) generate_abstract
+	@for view in $(BLOCK).lef $(BLOCK)_WC.lib $(BLOCK)_BC.lib; do \
+	  test -s $(call block_results,$(BLOCK))/$$view || { echo "no $$view for $(BLOCK)"; exit 1; }; \
+	done
+	$(call sta_check,$(SHELL_DIR),$(BLOCK),small,route,,$(call block_args,$(BLOCK)))
+
 # GATE-LEVEL RESET CHECK
 # GATE_ARGS=+no_reset leaves reset deasserted, and the check must then fail.
 GATE_DIR = $(SYN_BUILD)/gate-$(GATE_TOP)$(if $(GATE_SHELL),-shell)

@@ -232,9 +232,17 @@ SHELL_PDN = $(if $(MACRO_OWNERS_$(UNIT)),$(CURDIR)/syn/shell_pdn.tcl,$(PDN_DIR)/
 # stages of other sizes, tbr_irc_apply_row at rows 0 to 2, the RE wait buffer
 # of tbr_irc and the imaginary lane halves).
 SHELL_MIXED_PARTS := tbr_qr_pivot tbr_qr_cordic tbr_irc_apply_row tbr_irc_buffer tbr_irc_lane_half
+
+# FLOORPLAN OF A SHELL
 # The core margin is 2 um against the flow's 1 um, because the block grid's
-# M5 and M6 core rings need 1.7 um between core and die.
-SHELL_ARGS = SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(SHELL_PARTS)" PDN_TCL=$(SHELL_PDN) CORE_MARGIN=2 \
+# M5 and M6 core rings need 1.7 um between core and die. The blocks get a
+# 5 um halo against the 2 um of the RAM macros, because over a block only M6
+# runs horizontally, under the shell's M6 stripes. With 2 um, the shell of
+# tbr_llr kept an overflow of about 2,200 in global routing, four fifths of
+# it horizontal over blocks, and it grew from the 5th to the 10th iteration.
+# With 5 um it cleared in four iterations.
+SHELL_ARGS = SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(SHELL_PARTS)" PDN_TCL=$(SHELL_PDN) \
+  CORE_MARGIN=2 MACRO_PLACE_HALO="5 5" \
   TBR_BLOCK_LEFS="$(foreach part,$(SHELL_PARTS),$(call block_results,$(part))/$(part).lef)" \
   TBR_BLOCK_LIBS_WC="$(foreach part,$(SHELL_PARTS),$(call block_results,$(part))/$(part)_WC.lib)" \
   TBR_BLOCK_LIBS_BC="$(foreach part,$(SHELL_PARTS),$(call block_results,$(part))/$(part)_BC.lib)"

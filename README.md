@@ -143,8 +143,8 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 
 ## Known issues
 
-- tbr_srch, tbr_llr, tbr_rot, tbr_qr and tbr_irc are laid out by their parts only. The logic in each unit's own modules lies outside every laid-out part: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the arbitration, pairwise leaf order, best-leaf selection, LLR scaling and packing of tbr_llr, the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the other CORDIC stages of tbr_qr, and the glue of tbr_irc's factor and whitening modules. The layout of each unit as a shell with its parts as hard blocks has not been done, so these paths are timed only by the linked synthesis.
-- tbr_irc and tbr_qr are simulated at gate level by parts only. The tbr_irc parts ran the top-level test on the RTL before the operand registers of `tbr_irc_apply_row`, and the tbr_irc shell has not run `irc_interferer`. The gate-level top-level test has not run on tbr_srch with our flop models.
+- tbr_srch, tbr_llr, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the arbitration, pairwise leaf order, best-leaf selection, LLR scaling and packing of tbr_llr, the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, where the worst register-to-register slack of each unit at the slow corner is +1,073 ps (tbr_srch), +993 ps (tbr_llr), +1,153 ps (tbr_rot), +1,532 ps (tbr_qr) and +1,282 ps (tbr_irc). `make pnr-shell` lays out a unit's shell with its parts as hard blocks. On tbr_llr both blocks pass, and the shell (15,651 cells and 24 blocks) reached global routing with no overflow and +863 ps of estimated setup slack at the slow corner, but its detailed routing was stopped unfinished (17.7 GB, 5,832 violations in its second pass after 40 minutes on two threads) to give memory to the gate-level runs. It has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
+- tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run).
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
 - The whitening review found five cases that the RTL and the model still show, each a failing directed test in the known-issues list: the whitened error exceeds the whitening note's bound on a near-singular covariance at g = 1 (`test-irc-w2`, 164 LSB against 136), a whitened sample that clips leaves the RE's saturation flag clear (`test-irc-w3`), the pivot floor is compared with scaled-down pivots and can flag a positive pivot (`test-irc-w4`), the pivot cause can set after a finished abort of its carrier (`irc_abort_pivot`), and the bench's check of q is narrower than the bound (`test-irc-w6`). None corrupts the LLRs of an RE that leaves the block or hangs it. `doc/design_review.rst` gives the cases and the proposed fixes.

@@ -99,11 +99,11 @@ the mutant builds and repeated runs cheap.
 
 ## Results
 
-This is release 1.0 (tag `v1.0`). `make synth` and the gate-level runs read
-its RTL before four files were reformatted and four lint waivers got their
-reasons, which changed line breaks and comments only. Each layout read its
-unit or part as released or an earlier text with the same logic
-(`doc/implementation.rst`, Layout).
+This is release 1.0 (tag `v1.0`). `make synth` read its RTL before four
+files were reformatted and four lint waivers got their reasons, which changed
+line breaks and comments only. Each layout and gate-level run read its unit
+or part as released or an earlier text with the same logic
+(`doc/implementation.rst`).
 
 Every feature listed above is in RTL and tested at the top level against the
 C model, in each build within its sizes (the small build has one carrier and

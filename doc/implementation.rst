@@ -400,12 +400,13 @@ The shells add 18 macros (tbr_irc) and 9 (tbr_qr), and ``tbr_qr_pivot`` adds
 6. The ``tbr_qr_out`` runs are of the part with its side value registered.
 The step netlists keep their lanes, or their pivot and CORDIC stages, as
 black boxes. ``tbr_irc_apply`` is the group multiplier, whose side field is 2
-bits against 212 on the RE path. The tbr_irc runs read the RTL before the
-whitening products got operand registers in ``tbr_irc_apply_row``.
+bits against 212 on the RE path. Every row is of the release RTL, or of an
+earlier text with the same logic for ``tbr_qr_scale`` and ``tbr_qr_pivot``.
 ``irc_interferer`` compares 96 output beats against 4 for ``smoke``, and
 covers the group multiplier, the column issue and the whitened values. A
-tbr_irc run took 16 to 63 minutes and up to 6.1 GB, a tbr_qr run 3 to 8
-minutes and up to 1.3 GB, and Icarus up to 2.7 GB per check.
+tbr_irc testbench build took 5 to 12 minutes and up to 3.1 GB for the factor
+netlists, and a tbr_qr build 1.5 minutes and 2.6 GB, on a shared machine with
+a warm compiler cache.
 
 The reset check cannot fail on ``tbr_qr_cordic``, so its ``+no_reset`` run
 is no check and is not counted. The stage has no reset on

@@ -382,12 +382,12 @@ giving the cycles of each test):
 ==================  ==============================================  =======  =====  =============  ==========
 Netlist             Instance                                        Cells    Check  ``+no_reset``  Top level
 ==================  ==============================================  =======  =====  =============  ==========
-``tbr_irc``         Unit module, factor and multipliers as boxes     46,047   pass   fail, all      736
+``tbr_irc``         Unit module, factor and multipliers as boxes     46,028   pass   fail, all      736, 1,734
 ``tbr_irc_factor``  ``u_factor``, steps and scaling as boxes        28,945   pass   fail, all      736, 1,734
 ``tbr_irc_step``    ``u_factor.g_step[0].u_step``, ``STEP=0``       19,018   pass   fail, 0 to 10  736, 1,734
 ``tbr_irc_lane``    ``u_factor.g_step[0].u_step.g_lane[0].u_lane``  78,591   pass   fail, 0 to 3   736, 1,734
-``tbr_irc_scale``   ``u_factor.u_scale``                            229,872  pass   fail, 0 to 15  736, 1,733
-``tbr_irc_apply``   ``u_group_apply``, ``SIDE_W=2``                 155,570  pass   fail, 0        736, 1,733
+``tbr_irc_scale``   ``u_factor.u_scale``                            229,872  pass   fail, 0 to 15  736, 1,734
+``tbr_irc_apply``   ``u_group_apply``, ``SIDE_W=2``                 158,194  pass   fail, 0 to 1   736, 1,734
 ``tbr_qr``          Unit module, scale, steps and output as boxes    1,611    pass   fail, all      736
 ``tbr_qr_scale``    ``u_scale``                                     55,626   pass   fail, all      736
 ``tbr_qr_step``     ``g_step[0].g_first.u_step``, ``STEP=0``        2,454    pass   fail, all      736
@@ -404,9 +404,9 @@ bits against 212 on the RE path. Every row is of the release RTL, or of an
 earlier text with the same logic for ``tbr_qr_scale`` and ``tbr_qr_pivot``.
 ``irc_interferer`` compares 96 output beats against 4 for ``smoke``, and
 covers the group multiplier, the column issue and the whitened values. A
-tbr_irc testbench build took 5 to 12 minutes and up to 3.1 GB for the factor
-netlists, and a tbr_qr build 1.5 minutes and 2.6 GB, on a shared machine with
-a warm compiler cache.
+tbr_irc testbench build took 5 to 31 minutes and up to 6.2 GB (``tbr_irc_scale``),
+and a tbr_qr build 1.5 minutes and 2.6 GB, on a shared machine with a warm
+compiler cache.
 
 The reset check cannot fail on ``tbr_qr_cordic``, so its ``+no_reset`` run
 is no check and is not counted. The stage has no reset on

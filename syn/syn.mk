@@ -267,10 +267,18 @@ pnr-shell:
 	$(call sta_check,$(SHELL_DIR),$(UNIT),small,route,,$(SHELL_ARGS) $(SHELL_SUMMARIES))
 
 # One block and its views, judged on its route. The views are written from
-# the finished block with its extracted parasitics.
+# the finished block with its extracted parasitics. The flow's own
+# generate_abstract target is not used, because its GDS merge and views are
+# remade on every call, which would send the shell back to synthesis. The
+# views are written by its step (do-generate_abstract) when they are older
+# than the finished block.
+BLOCK_FINAL = $(call block_results,$(BLOCK))/6_final
+
 pnr-block:
 	@mkdir -p $(SHELL_DIR)
-	$(call orfs,$(SHELL_DIR),$(BLOCK),small) $(call block_args,$(BLOCK)) generate_abstract
+	$(call orfs,$(SHELL_DIR),$(BLOCK),small) $(call block_args,$(BLOCK)) $(addprefix $(BLOCK_FINAL).,def v sdc)
+	test $(call block_results,$(BLOCK))/$(BLOCK).lef -nt $(BLOCK_FINAL).def || \
+	  $(call orfs,$(SHELL_DIR),$(BLOCK),small) $(call block_args,$(BLOCK)) do-generate_abstract
 	@for view in $(BLOCK).lef $(BLOCK)_WC.lib $(BLOCK)_BC.lib; do \
 	  test -s $(call block_results,$(BLOCK))/$$view || { echo "no $$view for $(BLOCK)"; exit 1; }; \
 	done

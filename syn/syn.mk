@@ -208,7 +208,7 @@ pnr-parts:
 # under CORNERS. The views enter through the TBR_BLOCK variables instead, so
 # each corner gets its own timing model. The shell then names the platform's
 # BLOCKS power grid itself, which the platform picks only when BLOCKS is set.
-.PHONY: pnr-shell pnr-block
+.PHONY: pnr-shell pnr-block pnr-block-check
 
 SHELL_DIR = $(SYN_BUILD)/shell-$(UNIT)
 SHELL_PARTS = $(PNR_PARTS_$(UNIT))
@@ -228,9 +228,9 @@ SHELL_PDN = $(if $(MACRO_OWNERS_$(UNIT)),$(CURDIR)/syn/shell_pdn.tcl,$(PDN_DIR)/
 # The parts enter synthesis as black boxes of the flow, so every instance gets
 # the ports of the first, and one block stands for every instance. These parts
 # have instances with other parameters than their layout, so their units
-# cannot be laid out this way (tbr_qr_pivot of the later steps, the tbr_qr_cordic
-# stages of other sizes, tbr_irc_apply_row at rows 0 to 2, the RE wait buffer
-# of tbr_irc and the imaginary lane halves).
+# cannot be laid out this way (tbr_qr_pivot of the later steps, the
+# tbr_qr_cordic stages of other sizes, tbr_irc_apply_row at rows 0 to 2, the
+# RE wait buffer of tbr_irc and the imaginary lane halves).
 SHELL_MIXED_PARTS := tbr_qr_pivot tbr_qr_cordic tbr_irc_apply_row tbr_irc_buffer tbr_irc_lane_half
 
 # FLOORPLAN OF A SHELL
@@ -254,9 +254,7 @@ pnr-shell:
 	  { echo "$(filter $(SHELL_MIXED_PARTS),$(SHELL_PARTS)) of $(UNIT) differ by instance"; exit 1; }
 	@mkdir -p $(SHELL_DIR)
 	-@for part in $(SHELL_PARTS); do \
-	  rm -f $(SHELL_DIR)/$$part.summary; \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-block UNIT=$(UNIT) BLOCK=$$part; \
-	  mv -f $(SHELL_DIR)/route.summary $(SHELL_DIR)/$$part.summary; \
 	done
 	$(call orfs,$(SHELL_DIR),$(UNIT),small) $(SHELL_ARGS) synth
 	@cells=$$(awk '/ cells$$/ { count = $$1 } END { print count + 0 }' $(SHELL_STAT)); \
@@ -267,21 +265,28 @@ pnr-shell:
 	$(call sta_check,$(SHELL_DIR),$(UNIT),small,route,,$(SHELL_ARGS) $(SHELL_SUMMARIES))
 
 # One block and its views, judged on its route. The views are written from
-# the finished block with its extracted parasitics. The flow's own
-# generate_abstract target is not used, because its GDS merge and views are
-# remade on every call, which would send the shell back to synthesis. The
-# views are written by its step (do-generate_abstract) when they are older
-# than the finished block.
+# the finished block with its extracted parasitics, by the flow's abstract
+# step (do-generate_abstract) and only when they are older than the block.
+# The flow's generate_abstract target is not used, because it remakes its GDS
+# merge and the views on every call, which would send the shell back to
+# synthesis. The check runs in a make of its own, so that its summary is
+# renamed for the shell (<block>.summary) whatever the verdict.
 BLOCK_FINAL = $(call block_results,$(BLOCK))/6_final
 
 pnr-block:
 	@mkdir -p $(SHELL_DIR)
+	rm -f $(SHELL_DIR)/$(BLOCK).summary
 	$(call orfs,$(SHELL_DIR),$(BLOCK),small) $(call block_args,$(BLOCK)) $(addprefix $(BLOCK_FINAL).,def v sdc)
 	test $(call block_results,$(BLOCK))/$(BLOCK).lef -nt $(BLOCK_FINAL).def || \
 	  $(call orfs,$(SHELL_DIR),$(BLOCK),small) $(call block_args,$(BLOCK)) do-generate_abstract
 	@for view in $(BLOCK).lef $(BLOCK)_WC.lib $(BLOCK)_BC.lib; do \
 	  test -s $(call block_results,$(BLOCK))/$$view || { echo "no $$view for $(BLOCK)"; exit 1; }; \
 	done
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-block-check UNIT=$(UNIT) BLOCK=$(BLOCK)
+	mv -f $(SHELL_DIR)/route.summary $(SHELL_DIR)/$(BLOCK).summary
+	@grep -qx "result PASS" $(SHELL_DIR)/$(BLOCK).summary
+
+pnr-block-check:
 	$(call sta_check,$(SHELL_DIR),$(BLOCK),small,route,,$(call block_args,$(BLOCK)))
 
 # GATE-LEVEL RESET CHECK

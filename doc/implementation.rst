@@ -211,8 +211,8 @@ run as one target here, because it would take most of a day. A unit past
 the limit is laid out by parts with ``make pnr-parts UNIT=<unit>``. A part is one copy of a block that the unit
 repeats, synthesized as a top with the parameters of its largest instance
 (``PART_ARGS_<module>`` in ``syn/syn.mk``). The shell, which is the unit's
-module with the glue of its intermediate modules, is not laid out, because the
-flow has no view of a black box. Cell counts are from ``make pnr`` before
+module with the glue of its intermediate modules, is laid out only with its
+parts as blocks (Shells, below). Cell counts are from ``make pnr`` before
 placement:
 
 ========  =======================  ==========================================  ======  ======
@@ -309,6 +309,35 @@ macros left no site for a dummy clock load in CTS.
 its detailed routing took 16.3 GB.
 The run times are those of a machine shared with other layouts and builds,
 and only a guide.
+
+Shells
+~~~~~~
+
+``make pnr-shell UNIT=<unit>`` lays out the shell of a unit with its parts as
+hard blocks, in one work folder (``build/syn/shell-<unit>``). Each part is
+laid out first as a block that routes on M2 to M5 under the platform's block
+power grid, is judged as ``make pnr`` judges a part, and gives a LEF outline
+and a timing model per corner from its extracted route. The shell is then
+synthesized with the parts as black boxes, its blocks are placed by the
+flow's macro placer with a 5 um halo, and it is routed and judged under the
+platform's power grid for blocks. A block that fails its own check fails the
+shell. The stock ``BLOCKS`` variable is not used, because it gives both
+corners one ``_typ`` timing model, and the views enter through the same
+variables as the views of the whole-design synthesis. One block stands for
+every instance of a part, so a unit whose parts differ by instance cannot be
+laid out this way (tbr_qr and tbr_irc, ``SHELL_MIXED_PARTS``).
+
+On tbr_llr both blocks pass (``tbr_llr_leaf`` 4,454 cells, +567.2 and
++1,118.4 ps of setup slack at WC and BC, +91.0 and +31.4 ps of hold, and
+``tbr_llr_bit`` 1,301 cells, +914.6, +1,283.6, +82.4 and +32.7 ps, each
+with every net routed and no DRC marker). The shell holds 15,651 cells and
+24 blocks. Global routing left no overflow, and the estimated worst setup
+slack at WC was +863.5 ps after hold repair. Detailed routing did not end.
+It reached its second pass with 5,832 violations after 40 minutes on two
+threads at 17.7 GB, and was stopped to free memory for the gate-level runs.
+A later run was ended by the out-of-memory killer at 14.6 GB. The shell
+layouts of tbr_rot and tbr_srch have not been run, and the tbr_list block of
+tbr_srch alone takes 16.3 GB to route.
 
 Gate-level simulation
 ---------------------
@@ -421,6 +450,8 @@ Not run
   on four cores pinned to it, beside a layout and builds of lower priority.
 - ``make pnr`` without ``UNIT``, and ``make pnr-parts``, as one target. Each
   unit and part was laid out with its own ``make pnr UNIT=<unit>``.
+- ``make pnr-shell`` to its end on any unit. tbr_llr stopped in detailed
+  routing, and tbr_rot and tbr_srch were not started.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as
   whole netlists.
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five

@@ -93,6 +93,7 @@ the mutant builds and repeated runs cheap.
 | `make synth` | The whole large build synthesized unit by unit, linked and timed at both corners (`make synth-abstract` and `make synth-link` run its steps alone) |
 | `make synth-unit UNIT=...` | One unit of the large build synthesized and timed |
 | `make pnr` | Every unit of the small build, whole or by its parts, through detailed routing (`UNIT=...` for one unit or part, `make pnr-parts UNIT=...` for the parts of one unit) |
+| `make pnr-shell UNIT=...` | One unit's shell laid out with its parts as hard blocks |
 | `make gate-check UNIT=...`, `make gate-smoke UNIT=...` | One unit's small-build netlist from X through reset, or in place of its RTL in the top-level `smoke` test (`PART=...` for a part of tbr_irc or tbr_qr) |
 
 `doc/implementation.rst` describes the flow targets and their results.

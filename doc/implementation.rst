@@ -264,9 +264,7 @@ pipeline register in the leaves of tbr_llr and the rows of tbr_rot (112 and
 flops per lane), and of r_i and the magnitudes in the scale entries (96 and
 423 flops). Each complex product of ``tbr_irc_apply_row`` gets operand
 registers (64 flops), with one more stage in ``tbr_irc_apply``. The shell of
-tbr_llr holds 15,790 cells, measured by ``make pnr`` with its parts as
-``SYNTH_BLACKBOXES`` in ``PART_ARGS_tbr_llr`` and read from the flow's
-``synth_stat.txt``, because the flow then stops in ``synth_odb``.
+tbr_llr holds 15,651 cells (``make pnr-shell``).
 
 Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, run times on
 a shared machine and only a guide):
@@ -333,9 +331,10 @@ On tbr_llr both blocks pass (``tbr_llr_leaf`` 4,454 cells, +567.2 and
 with every net routed and no DRC marker). The shell holds 15,651 cells and
 24 blocks. Global routing left no overflow, and the estimated worst setup
 slack at WC was +863.5 ps after hold repair. Detailed routing did not end.
-It reached its second pass with 5,832 violations after 40 minutes on two
-threads at 17.7 GB, and was stopped to free memory for the gate-level runs.
-A later run was ended by the out-of-memory killer at 14.6 GB. The shell
+Its first pass left 7,796 violations after 27 minutes on two threads, and it
+was stopped in its second, at 5,832 violations and 17.7 GB, to free memory
+for the gate-level runs. A later run was ended by the out-of-memory killer at
+14.6 GB. The shell
 layouts of tbr_rot and tbr_srch have not been run, and the tbr_list block of
 tbr_srch alone takes 16.3 GB to route.
 

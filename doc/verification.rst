@@ -673,33 +673,24 @@ seconds on 8 cores, of which its log gave 2,191 for the mutant stage, 2,024
 for the unit benches, 1,054 for the proofs and 1,240 for the top-level
 benches. The mutant stage, the proofs and the bench builds have since been
 made cheaper. ``.ci/run`` on a clean clone of this version, pinned to two
-cores (``taskset -c 0,1``, ``JOBS=2``), took 2,415 s (40.3 minutes) and
-4,656 CPU seconds, with 95 passed and 0 failed:
+cores (``taskset -c 0,1``, which gives ``JOBS=2``), took 2,359 s (39.3
+minutes) and 4,668 CPU seconds, with 96 passed, 0 failed and the 6 known
+issues failing as listed. Builds of lower priority ran on the machine's
+other cores at the time:
 
 ============================================  ==========  ========
 Stage                                         CPU (s)     Wall (s)
 ============================================  ==========  ========
-``make lint``                                 28          135
-``make elab``                                 77          297
-``make formal``                               778         1,378
-``make tb-small``                             500         1,437
-``make tb-large``                             792         1,699
-``make test`` (unit benches and top level)    1,388       702
-``make coverage`` (unit benches included)     7           6
-``make mutants``                              1,086       1,423
+``make lint``                                 31          138
+``make elab``                                 90          353
+``make formal``                               969         2,059
+``make tb-small``                             197         534
+``make tb-large``                             351         769
+``make test`` (unit benches and top level)    1,723       1,565
+``make coverage`` (unit benches included)     9           8
+``make mutants``                              1,298       2,005
 ============================================  ==========  ========
 
 The stages overlap, so their wall times add up to more than the whole. On two
-cores the large testbench build, which shares the cores with the proofs and
-mutants, and the tests after it form the longest chain.
-
-Measured alone from a clean folder with ``JOBS=2``, the unit benches now take
-441 CPU seconds against 823, because each bench is built once and
-``make coverage`` reuses their data, the mutant stage 921 against 1,382, and
-the proofs 666 against 810. The instrumented top-level builds skip the gate
-optimization since the timed run, which cut ``make tb-small`` from 390 to 147
-CPU seconds and ``make tb-large`` from 628 to 304 in the same kind of
-measurement. ``.ci/run`` with that change has run on 8 cores only
-(``JOBS=8``), in 544 s and 3,799 CPU seconds, with ``make tb-small`` at 154
-and ``make tb-large`` at 287 CPU seconds and 95 passed, 0 failed. It has not
-been timed on two cores.
+cores the proofs and the mutants, which share the cores with the testbench
+builds and the tests, form the longest chains.

@@ -144,7 +144,7 @@ measurements and are not changed from results.
 | Proofs | | 29 pass: 19 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
 | Line and branch coverage, cover points | 90%, every point | 98.6% lines (3,126 of 3,169), 96.9% branches (863 of 891), 69 of 69 points | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
-| `.ci/run` on a clean clone, 2 cores (`taskset -c 0,1`, `JOBS=2`) | 120 minutes, aim 30 | 40.3 minutes and 4,656 CPU seconds, 95 passed, 0 failed (previous version: about 7,000 CPU seconds) | `.ci/run` |
+| `.ci/run` on a clean clone, 2 cores (`taskset -c 0,1`, `JOBS=2`) | 120 minutes, aim 30 | 39.3 minutes and 4,668 CPU seconds, 96 passed, 0 failed, the 6 known issues failing as listed | `.ci/run` |
 
 `doc/implementation.rst` gives the synthesis, layout and gate-level results
 per unit and part, and `doc/verification.rst` the CI time per stage.
@@ -164,7 +164,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The engine proofs are bounded (depth 20 in the small build and 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (depths 16 and 12) and the tbr_ing progress proof (depth 40, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
 - The SVA copies of the proofs run in Verilator in the small build only, so the large build's properties (the two-carrier abort cases of tbr_disp with tbr_egr among them) are checked by the proofs alone.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.
-- `.ci/run` takes 40.3 minutes on 2 cores against the aim of half an hour. The large testbench build and the top-level tests after it form the longest chain. It was timed before the instrumented top-level builds dropped the gate optimization. With it, `.ci/run` took 3,799 CPU seconds on 8 cores, and it has not been timed on 2 cores.
+- `.ci/run` takes 39.3 minutes on 2 cores against the aim of half an hour. The proofs and the mutants, which share the two cores with the testbench builds and the tests, form the longest chains.
 
 py3gpp 0.6.0 has no 1024-QAM and its soft demodulator covers only QPSK and
 16-QAM, so the single-layer LLR check uses py3gpp's constellation points with

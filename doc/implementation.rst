@@ -329,14 +329,23 @@ On tbr_llr both blocks pass (``tbr_llr_leaf`` 4,454 cells, +567.2 and
 +1,118.4 ps of setup slack at WC and BC, +91.0 and +31.4 ps of hold, and
 ``tbr_llr_bit`` 1,301 cells, +914.6, +1,283.6, +82.4 and +32.7 ps, each
 with every net routed and no DRC marker). The shell holds 15,651 cells and
-24 blocks. Global routing left no overflow, and the estimated worst setup
-slack at WC was +863.5 ps after hold repair. Detailed routing did not end.
-Its first pass left 7,796 violations after 27 minutes on two threads, and it
-was stopped in its second, at 5,832 violations and 17.7 GB, to free memory
-for the gate-level runs. A later run was ended by the out-of-memory killer at
-14.6 GB. The shell
-layouts of tbr_rot and tbr_srch have not been run, and the tbr_list block of
-tbr_srch alone takes 16.3 GB to route.
+24 blocks. Global routing left no overflow. Detailed routing needs about
+18 GB here. A first run on two threads was stopped in its second pass to free
+memory for the gate-level runs, and a second was ended by the out-of-memory
+killer. The third resumed at detailed routing on six threads and passes:
+
+==========================  ======  =====  ========  ========  =======  =======  ========  ===  ======
+Layout                      Cells   Flops  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Result
+==========================  ======  =====  ========  ========  =======  =======  ========  ===  ======
+tbr_llr shell with blocks   74,398  7,392  1112.7    1384.1    68.0     6.9      0         0    pass
+==========================  ======  =====  ========  ========  =======  =======  ========  ===  ======
+
+The counts include the 24 blocks. The worst setup path at WC runs from the
+result input into the refund register, and the worst path between a shell
+register and a block has +1,304.3 ps (into the QAM input of a leaf). Its
+detailed routing took 28 minutes and 19.9 GB. The shell layouts of tbr_rot
+and tbr_srch have not been run, and the tbr_list block of tbr_srch alone
+takes 16.3 GB to route.
 
 Gate-level simulation
 ---------------------
@@ -449,8 +458,7 @@ Not run
   on four cores pinned to it, beside a layout and builds of lower priority.
 - ``make pnr`` without ``UNIT``, and ``make pnr-parts``, as one target. Each
   unit and part was laid out with its own ``make pnr UNIT=<unit>``.
-- ``make pnr-shell`` to its end on any unit. tbr_llr stopped in detailed
-  routing, and tbr_rot and tbr_srch were not started.
+- ``make pnr-shell`` on tbr_rot and tbr_srch.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as
   whole netlists.
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five

@@ -137,7 +137,7 @@ measurements and are not changed from results.
 | tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,340 and +1,488 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
 | Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
-| Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 18 of 18 pass: tbr_cmd, tbr_egr, tbr_disp and tbr_ing whole, and the parts tbr_srch_expand, tbr_list, tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_scale, tbr_qr_pivot, tbr_qr_cordic, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry. The unit shells are not routed (see the known issues) | `make pnr UNIT=<unit>`, each on its own |
+| Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 18 of 18 pass: tbr_cmd, tbr_egr, tbr_disp and tbr_ing whole, and the parts tbr_srch_expand, tbr_list, tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_scale, tbr_qr_pivot, tbr_qr_cordic, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry. The shell of tbr_llr with its parts as blocks passes too (74,398 cells, +1,113 and +1,384 ps setup, +68 and +7 ps hold). The other shells are not routed (see the known issues) | `make pnr UNIT=<unit>`, each on its own, and `make pnr-shell UNIT=tbr_llr` |
 | Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` test (the tbr_irc netlists also in `irc_interferer`) | every control output known after reset, tests pass | all 7 units and the 12 netlists of tbr_irc and tbr_qr pass, and the check fails without reset on every netlist except `tbr_qr_cordic`, where it cannot fail | `make gate-check`, `make gate-smoke` |
 | Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +74 and +396 ps, smallest link +605 ps | `make synth` |
 | Wall time of the whole-design synthesis and linked timing | well under two hours | 41 minutes on four cores (`taskset -c 0-3`) shared with builds of lower priority, beside a layout on the other four, 5,589 CPU seconds | `make synth` |
@@ -151,7 +151,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 
 ## Known issues
 
-- tbr_srch, tbr_llr, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the arbitration, pairwise leaf order, best-leaf selection, LLR scaling and packing of tbr_llr, the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, where the worst register-to-register slack of each unit at the slow corner is +1,073 ps (tbr_srch), +993 ps (tbr_llr), +1,153 ps (tbr_rot), +1,532 ps (tbr_qr) and +1,282 ps (tbr_irc). `make pnr-shell` lays out a unit's shell with its parts as hard blocks. On tbr_llr both blocks pass, and the shell (15,651 cells and 24 blocks) reached global routing with no overflow and +863 ps of estimated setup slack at the slow corner, but its detailed routing was stopped unfinished (17.7 GB, 5,832 violations in its second pass after 40 minutes on two threads) to give memory to the gate-level runs. It has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
+- tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, where the worst register-to-register slack of each unit at the slow corner is +1,073 ps (tbr_srch), +1,153 ps (tbr_rot), +1,532 ps (tbr_qr) and +1,282 ps (tbr_irc). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
 - tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run).
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.

@@ -55,6 +55,13 @@ define sta_check
 	@grep -qx "result PASS" $(1)/$(4).summary
 endef
 
+# Arguments: message, names, summary path with % for the name. Shell lines
+# that fail, naming every one whose summary does not end in result PASS.
+all_pass = failed=""; for name in $(2); do \
+	  grep -qx "result PASS" $(subst %,$$name,$(3)) 2>/dev/null || failed="$$failed $$name"; \
+	done; \
+	[ -z "$$failed" ] || { echo "$(1):$$failed"; exit 1; }
+
 # FULL-SIZE SYNTHESIS
 # Every unit is synthesized on its own, as by synth-unit and in the same
 # folder, and the top is synthesized with the units as black boxes. The
@@ -135,10 +142,7 @@ synth-units:
 	@rm -f $(foreach unit,$(SYN_UNITS),$(SYN_BUILD)/large-$(unit)/synth.summary)
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(SYN_JOBS) \
 	  $(addprefix synth-check-,$(SYN_UNITS))
-	@failed=""; for unit in $(SYN_UNITS); do \
-	  grep -qx "result PASS" $(SYN_BUILD)/large-$$unit/synth.summary 2>/dev/null || failed="$$failed $$unit"; \
-	done; \
-	[ -z "$$failed" ] || { echo "synthesis checks failed:$$failed"; exit 1; }
+	@$(call all_pass,synthesis checks failed,$(SYN_UNITS),$(SYN_BUILD)/large-%/synth.summary)
 
 synth-check-%: synth-part-%
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$*
@@ -187,10 +191,7 @@ pnr:
 	-@for unit in $(PNR_SPLIT); do \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-parts UNIT=$$unit; \
 	done
-	@failed=""; for block in $(PNR_BLOCKS); do \
-	  grep -qx "result PASS" $(SYN_BUILD)/small-$$block/route.summary 2>/dev/null || failed="$$failed $$block"; \
-	done; \
-	[ -z "$$failed" ] || { echo "layout failed for:$$failed"; exit 1; }
+	@$(call all_pass,layout failed for,$(PNR_BLOCKS),$(SYN_BUILD)/small-%/route.summary)
 	@echo "layout of $(words $(PNR_BLOCKS)) units and parts: result PASS"
 else
 # A part can set its own flow variables in PART_ARGS_<module>, such as the
@@ -215,10 +216,7 @@ pnr-parts:
 	-@for part in $(PNR_PARTS_$(UNIT)); do \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr UNIT=$$part; \
 	done
-	@failed=""; for part in $(PNR_PARTS_$(UNIT)); do \
-	  grep -qx "result PASS" $(SYN_BUILD)/small-$$part/route.summary 2>/dev/null || failed="$$failed $$part"; \
-	done; \
-	[ -z "$$failed" ] || { echo "layout of $(UNIT) failed for:$$failed"; exit 1; }
+	@$(call all_pass,layout of $(UNIT) failed for,$(PNR_PARTS_$(UNIT)),$(SYN_BUILD)/small-%/route.summary)
 
 # LAYOUT BY BLOCKS
 # The shell of a unit is laid out whole, with each part of PNR_PARTS_<unit>

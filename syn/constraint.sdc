@@ -1,7 +1,7 @@
 current_design $::env(DESIGN_NAME)
 
 # 368.64 MHz, in picoseconds
-set clk_period 2713
+set clk_period 2712
 set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
 

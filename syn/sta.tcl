@@ -19,6 +19,22 @@ if { $stage == "synth" } {
   set_propagated_clock [all_clocks]
   define_process_corner -ext_model_index 0 X
   extract_parasitics -ext_model_file $::env(RCX_RULES)
+
+  # The extracted network reaches the timer only through a SPEF, as in the
+  # flow's final report. Without it every net is timed with no wire at all.
+  set spef_file $::env(RESULTS_DIR)/5_route_sta.spef
+  write_spef $spef_file
+  read_spef $spef_file
+  sta::redirect_string_begin
+  report_parasitic_annotation
+  set annotation [sta::redirect_string_end]
+  set unannotated {}
+  foreach kind {unannotated {partially unannotated}} {
+    if { ![regexp "Found (\\d+) $kind drivers" $annotation -> count] } {
+      error "no count of $kind drivers in the parasitic annotation report"
+    }
+    lappend unannotated $count
+  }
 } else {
   error "unknown stage $stage"
 }
@@ -29,6 +45,15 @@ set lines {}
 proc record { key value } {
   global lines
   lappend lines "$key $value"
+}
+
+if { $stage == "route" } {
+  lassign $unannotated whole partial
+  record unannotated_drivers $whole
+  record partially_unannotated_drivers $partial
+  if { $whole != 0 || $partial != 0 } {
+    lappend failures "drivers without extracted parasitics"
+  }
 }
 
 # BLOCKS

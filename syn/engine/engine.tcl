@@ -18,7 +18,7 @@ foreach lib $comb_libs {
   lappend abc_libs -liberty $lib
 }
 # Without buffering, the fanout of the list selects alone would swamp the timing.
-abc -D 2713 -script syn/engine/abc.script {*}$abc_libs {*}$dont_use
+abc -D 2712 -script syn/engine/abc.script {*}$abc_libs {*}$dont_use
 opt_clean -purge
 hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 setundef -zero

@@ -6,7 +6,7 @@ read_verilog $out/tbr_srch_netlist.v
 link_design tbr_srch
 
 # 368.64 MHz, in picoseconds
-create_clock -name clk -period 2713 [get_ports i_clk]
+create_clock -name clk -period 2712 [get_ports i_clk]
 set inputs [lsearch -all -inline -not [all_inputs] [get_ports i_clk]]
 set_input_delay 0 -clock clk $inputs
 set_output_delay 0 -clock clk [all_outputs]

@@ -72,6 +72,7 @@ package tbr_pkg;
   localparam int LLR_CNT_W = $clog2(LLR_BYTES + 1);
   localparam int ENGINE_W = $clog2(NUM_ENGINES);
   localparam int CAR_IDX_W = 1;  // carrier index as carried in records and TID
+  localparam int EPOCHS = 2 ** EPOCH_W;
 
   // STREAMS AND APB
   localparam int AXIS_W = 256;
@@ -131,6 +132,9 @@ package tbr_pkg;
     logic                irc;
     logic [SHIFT_W-1:0]  llr_shift;
   } desc_t;
+
+  // Abort epochs still carried by records of each carrier
+  typedef logic [NUM_CARRIERS-1:0][EPOCHS-1:0] epoch_set_t;
 
   // Job sideband carried by every group and RE record
   typedef struct packed {

@@ -274,8 +274,12 @@ and the entry below the diagonal is its conjugate. The last RE beat of a
 group with odd g carries one RE, and its upper half is ignored.
 
 An RE is saturated when any I or Q sample of its first rx antennas equals
--32768 or +32767 at the input or saturates in the scaling. Saturated REs are
-counted when they leave the block and their LLRs are attenuated.
+-32768 or +32767 at the input or saturates in the scaling. In an irc=1 job
+an RE is also saturated when a part of its whitened y falls outside -32768
+to 32767 and is clamped, and every RE of a group is saturated when a part of
+one of the group's first layers whitened H columns is clamped in the same
+way. An erased RE is never saturated. Saturated REs are counted when they
+leave the block and their LLRs are attenuated.
 
 Matching headers to descriptors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -88,8 +88,9 @@ that excess exactly into the engine slots of the 160-cycle queue budget. The
 largest cap + L stays at or below the limit of 47 for the large build, so a
 reorder slot is freed before its carrier can need it again and the reorder
 window never throttles dispatch. The slot lifetime bound allows 4 cycles per
-search slot and 64 cycles for loading, tbr_llr and tbr_egr. On pure noise S stays near 0 and every RE
-reserves exactly BASE slots, of which the search can use one less.
+search slot and 64 cycles for loading, tbr_llr and tbr_egr. On pure noise S
+rises until the bonus balances the refunds, and the engines are asked for at
+most BASE - 1 slots per RE on average.
 
 The cap sent to the engine is at least 1 because C >= 1 and the base cap is at
 least 11.
@@ -99,8 +100,8 @@ Refunds
 
 tbr_llr reports the slots used by every finished RE of the current epoch on
 ``i_refund`` (carrier, slot, used) with ``i_refund_valid`` high for one
-cycle. ``used`` counts every slot the thread held, greedy completion
-included, so it never exceeds cap + L. An erased RE reports 0. The refund
+cycle. ``used`` is ``result_t.used``, the expansions made, greedy ones
+included, so it never exceeds cap + L - 1. An erased RE reports 0. The refund
 must come no later than the RE's LLR record reaches tbr_egr, and tbr_llr
 sends no refund for a stale record. tbr_disp stores ``used`` for the slot if
 the slot is held by its carrier at that moment and ignores it otherwise.

@@ -117,7 +117,7 @@ Counter           Incremented by                       Cause
 ``CNT_RANK``      tbr_egr, groups counted at their     3
                   first RE
 ``CNT_CAP``       tbr_egr, REs that hit their cap      4
-(none)            non-positive pivot from tbr_irc      5
+(none)            pivot below the floor from tbr_irc   5
 (none)            abort finished                       6
 ``CNT_BLOCK``     tbr_ing, at most 1 a cycle           bit 16
 ================  ===================================  ======================
@@ -257,7 +257,8 @@ REs or header steps are being issued, while the group output buffer (two
 records) is full, or while the RE buffer (8 records, written two a cycle and
 read one a cycle) could not take a further beat. At group 4 and 0.5 RE a
 cycle ``TREADY`` therefore stays high while tbr_irc takes one RE record a
-cycle. A beat accepted in cycle t can be offered as a record in cycle t + 2.
+cycle, whether the beats of a group come back to back or are spread over the
+group's 8 cycles (16 at 0.25 RE a cycle). A beat accepted in cycle t can be offered as a record in cycle t + 2.
 
 A close-out stages one erased RE in every cycle in which the RE buffer has
 room, so it runs at the rate at which tbr_irc takes RE records. tbr_irc,

@@ -108,8 +108,9 @@ Bit  Cause (set in the cycle the event is counted or occurs)
 2    A saturated RE left the block
 3    A rank-deficient group's first RE left the block
 4    A search that hit its cap left the block
-5    A non-positive Cholesky pivot was loaded with the floor, or an irc=1
-     group's covariance diagonal was all zero
+5    A Cholesky pivot below the floor (zero and negative included) was
+     loaded with the floor, or an irc=1 group's covariance diagonal was all
+     zero
 6    An abort finished
 ===  =========================================================
 
@@ -448,7 +449,9 @@ accepted, as the output stability rule requires, and its REs leave and are
 counted. Unless it carries TLAST, that beat opened or kept open the output
 packet, and the abort beat follows it to close the packet. ``ABORT`` bit c
 reads 1 until both beats have gone, which can be long after the write while
-the sink holds ``TREADY`` low.
+the sink holds ``TREADY`` low. ``ABORT`` bit c reads 0, and cause 6 of the
+carrier reads set, from the second cycle after the last of those beats is
+accepted, or after the ``ABORT`` write when no beat is owed.
 
 Carrier c's output thus holds a prefix of the expected REs, in order, and
 then at most one abort beat. Its RE-level counters count exactly the REs that
@@ -474,7 +477,10 @@ Ordering and collisions
   carrier c in the same cycle: the abort wins and no framing error is
   counted. This includes a header of either carrier that closes carrier c's
   open symbol, and a header of carrier c that matches no descriptor. A
-  header of the other carrier in that cycle is processed normally.
+  header of the other carrier in that cycle is processed normally. This
+  applies to beats accepted and header steps taken in the cycle the abort
+  completes. An error revealed by a beat accepted in the cycle before is
+  counted, in the abort's cycle.
 * An abort of carrier c while a header of carrier c waits behind a
   close-out: the header's packet is dropped, and entries it has not yet
   closed out count no framing error. Errors counted before the abort stay

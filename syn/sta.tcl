@@ -26,14 +26,41 @@ if { $stage == "synth" } {
   write_spef $spef_file
   read_spef $spef_file
   sta::redirect_string_begin
-  report_parasitic_annotation
+  report_parasitic_annotation -report_unannotated
   set annotation [sta::redirect_string_end]
-  set unannotated {}
-  foreach kind {unannotated {partially unannotated}} {
-    if { ![regexp "Found (\\d+) $kind drivers" $annotation -> count] } {
-      error "no count of $kind drivers in the parasitic annotation report"
+
+  # A driver that reaches no load, such as a dummy load of the clock tree,
+  # has no wire to extract and is counted apart.
+  set unannotated [dict create whole 0 partial 0 unloaded 0]
+  set kind {}
+  set counts_found 0
+  foreach line [split $annotation "\n"] {
+    if { [regexp {^Found \d+ unannotated drivers} $line] } {
+      set kind whole
+      incr counts_found
+    } elseif { [regexp {^Found \d+ partially unannotated drivers} $line] } {
+      set kind partial
+      incr counts_found
+    } elseif { $kind != {} && [string trim $line] != {} } {
+      set name [string trim $line]
+      set object [get_pins -quiet $name]
+      if { $object == {} } {
+        set object [get_ports -quiet $name]
+      }
+      if { $object == {} } {
+        error "unknown driver $name in the parasitic annotation report"
+      }
+      set net [get_nets -quiet -of_objects $object]
+      set loads {}
+      if { $net != {} } {
+        set loads [concat [get_pins -quiet -of_objects $net -filter "direction == input"] \
+                     [get_ports -quiet -of_objects $net -filter "direction == output"]]
+      }
+      dict incr unannotated [expr {[llength $loads] == 0 ? "unloaded" : $kind}]
     }
-    lappend unannotated $count
+  }
+  if { $counts_found != 2 } {
+    error "the parasitic annotation report has no driver counts"
   }
 } else {
   error "unknown stage $stage"
@@ -48,9 +75,11 @@ proc record { key value } {
 }
 
 if { $stage == "route" } {
-  lassign $unannotated whole partial
+  set whole [dict get $unannotated whole]
+  set partial [dict get $unannotated partial]
   record unannotated_drivers $whole
   record partially_unannotated_drivers $partial
+  record unloaded_drivers [dict get $unannotated unloaded]
   if { $whole != 0 || $partial != 0 } {
     lappend failures "drivers without extracted parasitics"
   }

@@ -65,8 +65,8 @@ Every RE record is written into the RE wait buffer, a FIFO held in
 ``tbr_ram_1r1w``. The head of the buffer is released under the pairing rule
 of the design note:
 
-* An RE with ``grp_first`` set and ``erased`` clear pops the next factor. It
-  waits while the factor FIFO is empty.
+* An RE with ``grp_first`` set and ``erased`` clear pops the next factor and
+  the group's clamp flag (see Saturation). It waits until both are there.
 * Any other non-erased RE uses the factor popped last.
 * An erased RE uses no factor and passes unchanged.
 
@@ -200,6 +200,30 @@ every non-erased RE's samples y and to every column of H (all four layer
 columns). The group record leaves with the whitened H, sigma squared out and
 its covariance unchanged.
 
+Saturation
+~~~~~~~~~~
+
+A part that sat16 clamps in the whitening marks REs as saturated, on top of
+the flag that tbr_ing sets:
+
+* An RE is saturated when a part of x'_i (i < R) of its whitened y is
+  clamped.
+* Every RE of a group is saturated when a part of x'_i (i < R) of one of the
+  group's first ``layers`` whitened H columns is clamped. The other columns
+  are whitened as well, but a clamp there marks nothing.
+* An erased RE is never saturated, and a group that is not whitened (irc=0 or
+  degenerate) adds no flag.
+
+The clamp is detected in the rounding stage of the vector multiplier
+(``o_clip`` of ``tbr_irc_apply``). On the H side the flags of the used
+columns are OR-ed while the columns are collected, and the result is pushed
+into a clamp FIFO when the group record enters its output FIFO. An irc=0
+group pushes a clear flag when it leaves, so the clamp FIFO holds the groups
+in the order of the factor FIFO. The group's first non-erased RE pops the
+flag with the factor, and the flag is kept for the group's other REs as the
+factor is. It is OR-ed into ``pos.sat`` of every non-erased RE as the RE
+enters the RE multiplier, and the RE's own y clamp is OR-ed in as it leaves.
+
 Degenerate groups and the pivot flag
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -322,7 +346,11 @@ cycle. Each stops as a whole while a result is due and its output FIFO is
 full. A group's latency from the cycle it is taken to the cycle its record is
 first offered is 77 cycles in the large build and 75 in the small build,
 within the unit's share of 96 cycles of the latency budget. REs wait in the
-wait buffer (64 records) for their group's factor.
+wait buffer (64 records) for their group's factor and clamp flag. The flag of
+an irc=1 group is known once its last H column is back, 10 cycles after the
+group is combined in the large build and 8 in the small build, so its first RE
+leaves the wait buffer no earlier than the cycle in which the group record is
+first offered.
 
 Verification
 ------------

@@ -113,6 +113,7 @@ module tbr_irc
   column_tag_t              column_tag;
   logic                     group_out_valid;
   cplx16_t     [MAX_RX-1:0] group_out_x;
+  logic                     group_out_clip;
   column_tag_t              group_out_tag;
 
   assign column_valid = issue_busy_r && group_enable;
@@ -160,6 +161,7 @@ module tbr_irc
       .i_side  (column_tag),
       .o_valid (group_out_valid),
       .o_x     (group_out_x),
+      .o_clip  (group_out_clip),
       .o_side  (group_out_tag)
   );
 
@@ -181,6 +183,24 @@ module tbr_irc
   always_ff @(posedge i_clk) begin
     if (group_out_valid && group_enable) begin
       collect_h_r <= collect_h;
+    end
+  end
+
+  // H CLAMP FLAG
+  // Only the group's first layers columns count. The flag of a group goes
+  // into the clamp FIFO with its record, in the order of the factor FIFO.
+  logic h_clip_r;  // a used column collected so far was clamped
+  logic h_clip;
+  logic column_used;
+
+  assign column_used = LAYER_W'(group_out_tag.column) < pending_grp.job.desc.layers;
+  assign h_clip = h_clip_r || (group_out_clip && column_used);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h_clip_r <= 1'b0;
+    end else if (group_out_valid && group_enable) begin
+      h_clip_r <= h_clip && !group_out_tag.last;
     end
   end
 
@@ -263,21 +283,50 @@ module tbr_irc
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // A group's clamp flag is pushed after its factor and popped with it, so
+  // this FIFO never holds more than the factor FIFO and always has room.
+  logic clip_fifo_ready;
+  logic clip_fifo_valid;
+  logic clip_head;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tbr_fifo #(
+      .WIDTH(1),
+      .DEPTH(FACTOR_DEPTH)
+  ) u_clip_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(out_push),
+      .o_ready(clip_fifo_ready),
+      .i_data (collect_last && h_clip),
+      .o_valid(clip_fifo_valid),
+      .i_ready(factor_pop),
+      .o_data (clip_head),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // RE WAIT BUFFER
   logic    wait_valid;
   re_rec_t wait_re;
   logic    re_enable;
   logic    needs_factor;
+  logic    factor_known;
   logic    release_re;
   logic    current_whiten_r;
   logic [RX_W-1:0] current_rx_r;
   white_t  current_w_r;
+  logic    current_clip_r;
   logic    re_whiten;
   logic [RX_W-1:0] re_rx;
   white_t  re_w;
+  logic    re_h_clip;
+  re_rec_t re_in_side;
   logic    re_out_valid;
   re_rec_t re_out_side;
   cplx16_t [MAX_RX-1:0] re_out_y;
+  logic    re_out_clip;
   logic    re_fifo_ready;
   re_rec_t re_out;
 
@@ -296,22 +345,34 @@ module tbr_irc
   );
 
   // PAIRING
-  // The first non-erased RE of a group takes the next factor. Erased REs use
-  // none and pass unchanged.
+  // The first non-erased RE of a group takes the next factor and clamp flag.
+  // Erased REs use neither and pass unchanged.
   assign needs_factor = wait_re.pos.grp_first && !wait_re.pos.erased;
+  assign factor_known = factor_fifo_valid && clip_fifo_valid;
   assign re_enable    = !re_out_valid || re_fifo_ready;
-  assign release_re   = wait_valid && re_enable && (!needs_factor || factor_fifo_valid);
+  assign release_re   = wait_valid && re_enable && (!needs_factor || factor_known);
   assign factor_pop   = release_re && needs_factor;
   assign re_whiten    = needs_factor ? factor_head.irc : current_whiten_r;
   assign re_rx        = needs_factor ? factor_head.rx : current_rx_r;
   assign re_w         = needs_factor ? factor_head.w : current_w_r;
+  assign re_h_clip    = needs_factor ? clip_head : current_clip_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       current_whiten_r <= 1'b0;
+      current_clip_r   <= 1'b0;
     end else if (factor_pop) begin
       current_whiten_r <= factor_head.irc;
+      current_clip_r   <= clip_head;
     end
+  end
+
+  // SATURATION
+  // A clamped H column marks every non-erased RE of its group, and a clamped
+  // y marks its own RE as it leaves the multiplier.
+  always_comb begin
+    re_in_side         = wait_re;
+    re_in_side.pos.sat = wait_re.pos.sat || (re_h_clip && !wait_re.pos.erased);
   end
 
   always_ff @(posedge i_clk) begin
@@ -332,15 +393,17 @@ module tbr_irc
       .i_rx    (re_rx),
       .i_w     (re_w),
       .i_x     (wait_re.y),
-      .i_side  (wait_re),
+      .i_side  (re_in_side),
       .o_valid (re_out_valid),
       .o_x     (re_out_y),
+      .o_clip  (re_out_clip),
       .o_side  (re_out_side)
   );
 
   always_comb begin
-    re_out   = re_out_side;
-    re_out.y = re_out_y;
+    re_out         = re_out_side;
+    re_out.y       = re_out_y;
+    re_out.pos.sat = re_out_side.pos.sat || re_out_clip;
   end
 
   // o_count is left open because the writer needs only o_ready.
@@ -407,6 +470,13 @@ module tbr_irc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready);
   a_collect_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) collect_last |-> pending_valid);
+  a_clip_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> clip_fifo_ready);
+  a_clip_behind_factor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clip_fifo_valid |-> factor_fifo_valid);
+  a_erased_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_re_valid && o_re.pos.erased |-> !o_re.pos.sat);
   a_re_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_re_valid && !i_re_ready |=> o_re_valid && $stable(

@@ -16,6 +16,7 @@ module tbr_irc_apply
     input  logic    [SIDE_W-1:0] i_side,
     output logic                 o_valid,
     output cplx16_t [MAX_RX-1:0] o_x,
+    output logic                 o_clip,    // a whitened part was clamped
     output logic    [SIDE_W-1:0] o_side
 );
 
@@ -63,10 +64,26 @@ module tbr_irc_apply
     return SAMPLE_W'(value);
   endfunction
 
+  function automatic logic clamps(input logic signed [ACC_W-1:0] acc);
+    logic signed [ACC_W-WHITE_FRAC-1:0] value;
+    value = (ACC_W - WHITE_FRAC)'(acc >>> WHITE_FRAC);
+    return (value > SAMPLE_MAX) || (value < SAMPLE_MIN);
+  endfunction
+
+  logic    [MAX_RX-1:0] row_clip;
   cplx16_t [MAX_RX-1:0] out_r;
+  logic                 clip_r;
+
+  always_comb begin
+    for (int i = 0; i < MAX_RX; i++) begin
+      row_clip[i] = carry_r[STAGES-2].whiten && (RX_W'(i) < carry_r[STAGES-2].rx) &&
+          (clamps(row_sum[i][0]) || clamps(row_sum[i][1]));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
+      clip_r <= |row_clip;
       for (int i = 0; i < MAX_RX; i++) begin
         if (carry_r[STAGES-2].whiten && (RX_W'(i) < carry_r[STAGES-2].rx)) begin
           out_r[i].re <= round_sample(row_sum[i][0]);
@@ -98,12 +115,15 @@ module tbr_irc_apply
 
   assign o_valid = valid_r[STAGES-1];
   assign o_x     = out_r;
+  assign o_clip  = clip_r;
   assign o_side  = carry_r[STAGES-1].side;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_known_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+  a_known_clip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_clip));
   a_triangular :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_enable && i_valid && i_whiten |-> (i_w[0][1] == '0) && (i_w[0][2] == '0) &&

@@ -265,10 +265,12 @@ known-issues list. Their fixes are proposals and have not been made.
        ``CNT_SAT`` does not count it. An H column of the same shape clips in
        the same way for every RE of the group.
      - medium
-     - Flag an RE as saturated when a part of its whitened y clips, and
-       every RE of a group whose whitened H clips. The interface note's
+     - Made. tbr_irc flags an RE as saturated when a part of its whitened
+       y is clamped, and every RE of a group when a part of one of the
+       group's first layers whitened H columns is. The interface note's
        definition of a saturated RE adds both cases.
-     - ``make test-irc-w3``, fails, known issue
+     - ``make test-irc-w3``, fails on the bench's float check of the RE
+       position fields, known issue
    * - W4
      - Four antennas with d_i = 2^28 and no correlation except
        b23 = 2^28 - 1,000. The covariance is positive definite and its last

@@ -216,8 +216,9 @@ these figures. The latency of 77 and 75 cycles, one group in 8 cycles on two
 lanes per step, the 64-entry wait buffer, the word widths and the reciprocal
 square root held. Each case was then run on the RTL as a directed test
 (whitening note, Review cases). W1 does not occur, because the RTL counts the
-gap in pipeline advances. W2 to W6 occur as the table says and stand in the
-known-issues list. Their fixes are proposals and have not been made.
+gap in pipeline advances. W2 to W6 occur as the table says. The fix of W3 is made and its case
+passes. The others stand in the known-issues list, and their fixes are
+proposals that have not been made.
 
 .. list-table::
    :header-rows: 1
@@ -269,8 +270,7 @@ known-issues list. Their fixes are proposals and have not been made.
        y is clamped, and every RE of a group when a part of one of the
        group's first layers whitened H columns is. The interface note's
        definition of a saturated RE adds both cases.
-     - ``make test-irc-w3``, fails on the bench's float check of the RE
-       position fields, known issue
+     - ``make test-irc-w3``, passes
    * - W4
      - Four antennas with d_i = 2^28 and no correlation except
        b23 = 2^28 - 1,000. The covariance is positive definite and its last

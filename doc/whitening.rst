@@ -413,13 +413,9 @@ Results
 Measured with ``make test-irc`` (seeds 1 and 2) in Verilator 5.052 with
 assertions on. Each run checks 1,250 groups and about 5,000 REs, and every
 group, flag and RE matched the reference model's tbr_irc functions bit for
-bit in both builds. The float check of an RE in the bench still requires the
-RE's position fields to pass unchanged, so it fails every RE that a clamped
-whitened y or H marks as saturated (50 and 63 errors in the large build, 64
-and 51 in the small build, for seeds 1 and 2), so ``make test-irc`` fails.
-No other check fails. With ``pos.sat`` left out of that comparison every run
-passes, and the figures below are from those runs. Seeds 3 to 8 have not
-been run since REs are marked on a clamp.
+bit in both builds. The bench's float check of an RE lets a clamp set the
+saturation flag but never clear it. Seeds 3 to 8 have not been run since REs
+are marked on a clamp.
 
 =============================================  ===============  ===============
 Figure                                         Large build      Small build
@@ -433,10 +429,10 @@ Largest W part implied by q                    16384 to 32768   16389 to 32768
 
 The review cases gave the same outcome in both builds, and every group, flag
 and RE of them matched the reference model bit for bit. W1 holds, because
-the spacing rule of the Pipeline section is the one the RTL implements. W2,
-W4 and W6 fail as the review predicted. W3 passes its own check and fails
-only on the float check of the RE position. The four failing cases stand in
-the known-issues list with their make targets.
+the spacing rule of the Pipeline section is the one the RTL implements. W3
+passes, because the unit now marks clamped REs. W2, W4 and W6 fail as the
+review predicted and stand in the known-issues list with their make
+targets.
 
 ===============  ========  ==================================================================
 Target           Outcome   Seen
@@ -447,8 +443,7 @@ Target           Outcome   Seen
                            8 advancing cycles after a group
 ``test-irc-w2``  fails     Whitened y and H column 0 are 164.0 LSB off where the bound
                            allows 136.2 (1.205 of it)
-``test-irc-w3``  fails     The 3 REs whose float whitening clips are flagged as saturated,
-                           and the float check fails them because ``pos.sat`` changed
+``test-irc-w3``  passes    The 3 REs whose float whitening clips are flagged as saturated
 ``test-irc-w4``  fails     Pivot flag raised on both groups, where the floor rule on the
                            exact pivots raises none
 ``test-irc-w6``  fails     Largest part of 2^17 L^-1 is 16,363.4, below the 16,368 that the

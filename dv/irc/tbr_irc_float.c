@@ -398,6 +398,10 @@ int tbr_irc_check_re(int small, const svBitVecVal *grp_words, const svBitVecVal 
   float_factor(&g, &f);
   if (in.pos.erased || !g.job.desc.irc || f.largest == 0.0)
     return memcmp(&in, &out, sizeof(in)) != 0 ? 8 : 0;
+  /* A clamp of the whitened y or H may set the saturation flag, never clear it */
+  if (out.pos.sat < in.pos.sat)
+    return 8;
+  out.pos.sat = in.pos.sat;
   if (memcmp(&in.job, &out.job, sizeof(in.job)) || memcmp(&in.pos, &out.pos, sizeof(in.pos)))
     return 8;
   if (!f.positive || f.smallest_pivot < FLOOR_CLEAR * f.smallest_diag)

@@ -65,8 +65,8 @@ Every RE record is written into the RE wait buffer, a FIFO held in
 ``tbr_ram_1r1w``. The head of the buffer is released under the pairing rule
 of the design note:
 
-* An RE with ``grp_first`` set and ``erased`` clear pops the next factor. It
-  waits while the factor FIFO is empty.
+* An RE with ``grp_first`` set and ``erased`` clear pops the next factor and
+  the group's clamp flag (see Saturation). It waits until both are there.
 * Any other non-erased RE uses the factor popped last.
 * An erased RE uses no factor and passes unchanged.
 
@@ -200,6 +200,30 @@ every non-erased RE's samples y and to every column of H (all four layer
 columns). The group record leaves with the whitened H, sigma squared out and
 its covariance unchanged.
 
+Saturation
+~~~~~~~~~~
+
+A part that sat16 clamps in the whitening marks REs as saturated, on top of
+the flag that tbr_ing sets:
+
+* An RE is saturated when a part of x'_i (i < R) of its whitened y is
+  clamped.
+* Every RE of a group is saturated when a part of x'_i (i < R) of one of the
+  group's first ``layers`` whitened H columns is clamped. The other columns
+  are whitened as well, but a clamp there marks nothing.
+* An erased RE is never saturated, and a group that is not whitened (irc=0 or
+  degenerate) adds no flag.
+
+The clamp is detected in the rounding stage of the vector multiplier
+(``o_clip`` of ``tbr_irc_apply``). On the H side the flags of the used
+columns are OR-ed while the columns are collected, and the result is pushed
+into a clamp FIFO when the group record enters its output FIFO. An irc=0
+group pushes a clear flag when it leaves, so the clamp FIFO holds the groups
+in the order of the factor FIFO. The group's first non-erased RE pops the
+flag with the factor, and the flag is kept for the group's other REs as the
+factor is. It is OR-ed into ``pos.sat`` of every non-erased RE as the RE
+enters the RE multiplier, and the RE's own y clamp is OR-ed in as it leaves.
+
 Degenerate groups and the pivot flag
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -322,7 +346,11 @@ cycle. Each stops as a whole while a result is due and its output FIFO is
 full. A group's latency from the cycle it is taken to the cycle its record is
 first offered is 77 cycles in the large build and 75 in the small build,
 within the unit's share of 96 cycles of the latency budget. REs wait in the
-wait buffer (64 records) for their group's factor.
+wait buffer (64 records) for their group's factor and clamp flag. The flag of
+an irc=1 group is known once its last H column is back, 10 cycles after the
+group is combined in the large build and 8 in the small build, so its first RE
+leaves the wait buffer no earlier than the cycle in which the group record is
+first offered.
 
 Verification
 ------------
@@ -383,26 +411,28 @@ Results
 ~~~~~~~
 
 Measured with ``make test-irc`` (seeds 1 and 2) in Verilator 5.052 with
-assertions on. Each run checks 1,250 groups and about 5,000 REs. Seeds 3 to
-8 (``make test-irc IRC_SEEDS="3 4 5 6 7 8"``) gave the same outcome. Every
-group, flag and RE also matched the reference model's tbr_irc functions bit
-for bit in both builds with seeds 1 to 8 and ``IRC_MODEL=1``.
+assertions on. Each run checks 1,250 groups and about 5,000 REs, and every
+group, flag and RE matched the reference model's tbr_irc functions bit for
+bit in both builds. The bench's float check of an RE lets a clamp set the
+saturation flag but never clear it. Seeds 3 to 8 have not been run since REs
+are marked on a clamp.
 
 =============================================  ===============  ===============
 Figure                                         Large build      Small build
 =============================================  ===============  ===============
 Group latency, taken to offered                77 cycles        75 cycles
 RE output at line rate (4 REs every 8 cycles)  0.501 RE/cycle   0.501 RE/cycle
-Worst whitened H error, against its bound      0.49             0.48
+Worst whitened H error, against its bound      0.49             0.49
 Worst whitened y error, against its bound      0.49             0.49
-Largest W part implied by q                    16391 to 32768   16388 to 32768
+Largest W part implied by q                    16384 to 32768   16389 to 32768
 =============================================  ===============  ===============
 
 The review cases gave the same outcome in both builds, and every group, flag
 and RE of them matched the reference model bit for bit. W1 holds, because
-the spacing rule of the Pipeline section is the one the RTL implements. The
-other four unit cases fail as the review predicted and stand in the
-known-issues list with their make targets.
+the spacing rule of the Pipeline section is the one the RTL implements. W3
+passes, because the unit now marks clamped REs. W2, W4 and W6 fail as the
+review predicted and stand in the known-issues list with their make
+targets.
 
 ===============  ========  ==================================================================
 Target           Outcome   Seen
@@ -413,7 +443,7 @@ Target           Outcome   Seen
                            8 advancing cycles after a group
 ``test-irc-w2``  fails     Whitened y and H column 0 are 164.0 LSB off where the bound
                            allows 136.2 (1.205 of it)
-``test-irc-w3``  fails     3 REs whose float whitening clips, none flagged as saturated
+``test-irc-w3``  passes    The 3 REs whose float whitening clips are flagged as saturated
 ``test-irc-w4``  fails     Pivot flag raised on both groups, where the floor rule on the
                            exact pivots raises none
 ``test-irc-w6``  fails     Largest part of 2^17 L^-1 is 16,363.4, below the 16,368 that the

@@ -43,14 +43,14 @@ if { $stage == "synth" } {
       incr counts_found
     } elseif { $kind != {} && [string trim $line] != {} } {
       set name [string trim $line]
-      set object [get_pins -quiet $name]
-      if { $object == {} } {
-        set object [get_ports -quiet $name]
-      }
-      if { $object == {} } {
+      set pin [get_pins -quiet $name]
+      if { $pin != {} } {
+        set net [get_nets -quiet -of_objects $pin]
+      } elseif { [get_ports -quiet $name] != {} } {
+        set net [get_nets -quiet $name]
+      } else {
         error "unknown driver $name in the parasitic annotation report"
       }
-      set net [get_nets -quiet -of_objects $object]
       set loads {}
       if { $net != {} } {
         set loads [concat [get_pins -quiet -of_objects $net -filter "direction == input"] \

@@ -24,7 +24,9 @@ module tbr_disp
     // RETURNS
     input logic                       i_refund_valid,
     input refund_t                    i_refund,
-    input logic    [NUM_CARRIERS-1:0] i_slot_free
+    input logic    [NUM_CARRIERS-1:0] i_slot_free,
+
+    output epoch_set_t o_held_epochs
 );
 
   // Queue depth: the 160-cycle queue budget at the target rate, plus 20%.
@@ -317,6 +319,34 @@ module tbr_disp
       epoch_r <= i_epoch;
     end
   end
+
+  // EPOCHS IN USE
+  // The queues are left out. They take only current records and are emptied
+  // in the cycle after an abort.
+  epoch_set_t held;
+  epoch_set_t held_r;
+
+  always_comb begin
+    held = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (stage_valid_r[c]) begin
+        held[c][stage_r[c].epoch] = 1'b1;
+      end
+    end
+    if (bypass_valid_r) begin
+      held = held | epoch_bit(bypass_r.carrier, bypass_r.epoch);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held;
+    end
+  end
+
+  assign o_held_epochs = held_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

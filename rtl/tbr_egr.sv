@@ -77,7 +77,7 @@ module tbr_egr
   logic                                       out_last_r;
   logic    [   CAR_IDX_W-1:0]                 out_tid_r;
   user_t                                      out_user_r;
-  logic    [     EPOCH_W-1:0]                 out_epoch_r;
+  logic                                       out_live_r;  // no abort of its carrier since loaded
   logic    [     EVENT_W-1:0]                 out_res_r;
   events_t                                    out_events_r;
 
@@ -145,7 +145,7 @@ module tbr_egr
         owed_r[c] <= '0;
       end else begin
         owed_r[c] <= owed_r[c] - OWED_W'(owed_r[c] != '0)
-            + ((out_accept && holds[c] && (out_epoch_r == i_epoch[c])) ? OWED_W'(out_res_r) : '0);
+            + ((out_accept && holds[c] && out_live_r) ? OWED_W'(out_res_r) : '0);
       end
     end
 
@@ -194,8 +194,7 @@ module tbr_egr
 
   always_ff @(posedge i_clk) begin
     if (out_load && grant_valid) begin
-      out_tid_r   <= CAR_IDX_W'(grant);
-      out_epoch_r <= i_epoch[grant];
+      out_tid_r <= CAR_IDX_W'(grant);
       if (pending_r[grant]) begin
         out_data_r            <= '0;
         out_keep_r            <= '0;
@@ -216,6 +215,19 @@ module tbr_egr
         out_res_r             <= beat_res[grant];
         out_events_r          <= beat_events[grant];
       end
+    end
+  end
+
+  // The beat's slots are freed only if no abort of its carrier came in between.
+  // A flag is kept rather than the epoch, which could come round again while
+  // the sink stalls.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_live_r <= 1'b0;
+    end else if (out_load && grant_valid) begin
+      out_live_r <= 1'b1;
+    end else if ((holds & flush) != '0) begin
+      out_live_r <= 1'b0;
     end
   end
 

@@ -27,7 +27,12 @@ module tbr_ing
     output grp_rec_t o_grp,
     output logic     o_re_valid,
     input  logic     i_re_ready,
-    output re_rec_t  o_re
+    output re_rec_t  o_re,
+
+    // RE RECORDS ISSUED, FOR THE ABORT EPOCH COUNT
+    output logic [          1:0] o_rec_count,
+    output logic [CAR_IDX_W-1:0] o_rec_carrier,
+    output logic [  EPOCH_W-1:0] o_rec_epoch
 );
 
   // CONSTANTS
@@ -625,7 +630,10 @@ module tbr_ing
       .o_grp            (o_grp),
       .o_re_valid       (o_re_valid),
       .i_re_ready       (i_re_ready),
-      .o_re             (o_re)
+      .o_re             (o_re),
+      .o_rec_count      (o_rec_count),
+      .o_rec_carrier    (o_rec_carrier),
+      .o_rec_epoch      (o_rec_epoch)
   );
 
   // ASSERTIONS

@@ -28,7 +28,12 @@ module tbr_ing_out
     output grp_rec_t o_grp,
     output logic     o_re_valid,
     input  logic     i_re_ready,
-    output re_rec_t  o_re
+    output re_rec_t  o_re,
+
+    // RE RECORDS ENTERING THE BUFFER
+    output logic [          1:0] o_rec_count,
+    output logic [CAR_IDX_W-1:0] o_rec_carrier,
+    output logic [  EPOCH_W-1:0] o_rec_epoch
 );
 
   // CONSTANTS
@@ -206,6 +211,10 @@ module tbr_ing_out
   assign fill = FILL_W'(lane_count[0]) + FILL_W'(lane_count[1]) +
       FILL_W'(beat_valid_r) + FILL_W'(beat_valid_r && beat_two_r);
   assign o_stage_room = fill <= FILL_W'(RE_DEPTH - LANES);
+
+  assign o_rec_count = beat_valid_r ? (beat_two_r ? 2'd2 : 2'd1) : 2'd0;
+  assign o_rec_carrier = beat_job_r.carrier;
+  assign o_rec_epoch = beat_job_r.epoch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -16,7 +16,9 @@ module tbr_llr
     output refund_t                                  o_refund,
     output logic                                     o_llr_valid,
     input  logic                                     i_llr_ready,
-    output llr_rec_t                                 o_llr
+    output llr_rec_t                                 o_llr,
+
+    output epoch_set_t o_held_epochs
 );
 
   // CONSTANTS
@@ -425,6 +427,49 @@ module tbr_llr
       .o_data (o_llr),
       .o_count(fifo_count)
   );
+
+  // EPOCHS IN USE
+  // The FIFO shows only its head, so the tag of the last record pushed is kept
+  // for the second entry.
+  logic       [CAR_IDX_W-1:0] tail_carrier_r;
+  logic       [  EPOCH_W-1:0] tail_epoch_r;
+  epoch_set_t                 held;
+  epoch_set_t                 held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[LAST] && fifo_ready) begin
+      tail_carrier_r <= packed_r.tag.carrier;
+      tail_epoch_r   <= packed_r.tag.epoch;
+    end
+  end
+
+  always_comb begin
+    held = '0;
+    for (int stage = 0; stage < LAST; stage++) begin
+      if (valid_r[stage]) begin
+        held = held | epoch_bit(head_r[stage].tag.carrier, head_r[stage].tag.epoch);
+      end
+    end
+    if (valid_r[LAST]) begin
+      held = held | epoch_bit(packed_r.tag.carrier, packed_r.tag.epoch);
+    end
+    if (o_llr_valid) begin
+      held = held | epoch_bit(o_llr.tag.carrier, o_llr.tag.epoch);
+    end
+    if (fifo_count == 2'd2) begin
+      held = held | epoch_bit(tail_carrier_r, tail_epoch_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held;
+    end
+  end
+
+  assign o_held_epochs = held_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -136,6 +136,18 @@ package tbr_pkg;
   // Abort epochs still carried by records of each carrier
   typedef logic [NUM_CARRIERS-1:0][EPOCHS-1:0] epoch_set_t;
 
+  function automatic epoch_set_t epoch_bit(logic [CAR_IDX_W-1:0] carrier,
+                                           logic [EPOCH_W-1:0] epoch);
+    epoch_set_t set;
+    set = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (carrier == CAR_IDX_W'(c)) begin
+        set[c][epoch] = 1'b1;
+      end
+    end
+    return set;
+  endfunction
+
   // Job sideband carried by every group and RE record
   typedef struct packed {
     logic [CAR_IDX_W-1:0] carrier;

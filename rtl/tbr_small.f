@@ -7,6 +7,7 @@ rtl/tbr_rot_pkg.sv
 rtl/tbr_llr_pkg.sv
 rtl/tbr_fifo.sv
 rtl/tbr_ram_1r1w.sv
+rtl/tbr_cmd_flight.sv
 rtl/tbr_cmd.sv
 rtl/tbr_ing.sv
 rtl/tbr_ing_out.sv

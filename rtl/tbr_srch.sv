@@ -14,7 +14,9 @@ module tbr_srch
     // RESULT
     output logic    o_result_valid,
     input  logic    i_result_ready,
-    output result_t o_result
+    output result_t o_result,
+
+    output epoch_set_t o_held_epochs
 );
 
   localparam int TID_W = $clog2(THREADS);
@@ -563,6 +565,40 @@ module tbr_srch
       buf_r[ctl3_r.fin_entry].leaves <= fin_out;
     end
   end
+
+  // EPOCHS IN USE
+  epoch_set_t held_epochs;
+  epoch_set_t held_epochs_r;
+
+  always_comb begin
+    ctl_t [3:0] ctl;
+    ctl = {ctl4_r, ctl3_r, ctl2_r, ctl1_r};
+    held_epochs = '0;
+    if (pend_valid_r) begin
+      held_epochs = held_epochs | epoch_bit(pend_r.tag.carrier, pend_r.tag.epoch);
+    end
+    for (int stage = 0; stage < 4; stage++) begin
+      if (ctl[stage].busy) begin
+        held_epochs = held_epochs |
+            epoch_bit(job_r[ctl[stage].tid].tag.carrier, job_r[ctl[stage].tid].tag.epoch);
+      end
+    end
+    for (int entry = 0; entry < BUF_DEPTH; entry++) begin
+      if (buf_resv_r[entry]) begin
+        held_epochs = held_epochs | epoch_bit(buf_r[entry].tag.carrier, buf_r[entry].tag.epoch);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_epochs_r <= '0;
+    end else begin
+      held_epochs_r <= held_epochs;
+    end
+  end
+
+  assign o_held_epochs = held_epochs_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -48,6 +48,15 @@ module tbr_top
   logic       [NUM_CARRIERS-1:0]              pivot_flag;
   events_t    [NUM_CARRIERS-1:0]              events;
 
+  // EPOCHS IN USE
+  logic       [             1:0]              rec_count;
+  logic       [   CAR_IDX_W-1:0]              rec_carrier;
+  logic       [     EPOCH_W-1:0]              rec_epoch;
+  epoch_set_t                                 disp_held;
+  epoch_set_t [ NUM_ENGINES-1:0]              srch_held;
+  epoch_set_t                                 llr_held;
+  logic                                       lat_take;
+
   // FRONT END
   logic                                       ing_grp_valid;
   logic                                       ing_grp_ready;
@@ -85,6 +94,8 @@ module tbr_top
   llr_rec_t                                   llr;
   logic       [NUM_CARRIERS-1:0]              slot_free;
 
+  assign lat_take = lat_valid && lat_ready;
+
   tbr_cmd u_cmd (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -104,6 +115,15 @@ module tbr_top
       .o_abort            (abort),
       .i_ing_abort_done   (ing_abort_done),
       .i_egr_abort_done   (egr_abort_done),
+      .i_rec_count        (rec_count),
+      .i_rec_carrier      (rec_carrier),
+      .i_rec_epoch        (rec_epoch),
+      .i_lat_take         (lat_take),
+      .i_lat_carrier      (lat.job.carrier),
+      .i_lat_epoch        (lat.job.epoch),
+      .i_disp_held        (disp_held),
+      .i_srch_held        (srch_held),
+      .i_llr_held         (llr_held),
       .i_framing_inc      (framing_inc),
       .i_block_framing_inc(block_framing_inc),
       .i_pivot_flag       (pivot_flag),
@@ -131,7 +151,10 @@ module tbr_top
       .o_grp              (ing_grp),
       .o_re_valid         (ing_re_valid),
       .i_re_ready         (ing_re_ready),
-      .o_re               (ing_re)
+      .o_re               (ing_re),
+      .o_rec_count        (rec_count),
+      .o_rec_carrier      (rec_carrier),
+      .o_rec_epoch        (rec_epoch)
   );
 
   tbr_irc u_irc (
@@ -192,7 +215,8 @@ module tbr_top
       .o_bypass      (bypass),
       .i_refund_valid(refund_valid),
       .i_refund      (refund),
-      .i_slot_free   (slot_free)
+      .i_slot_free   (slot_free),
+      .o_held_epochs (disp_held)
   );
 
   // SEARCH ENGINES
@@ -206,7 +230,8 @@ module tbr_top
         .i_search      (search),
         .o_result_valid(result_valid[engine]),
         .i_result_ready(result_ready[engine]),
-        .o_result      (result[engine])
+        .o_result      (result[engine]),
+        .o_held_epochs (srch_held[engine])
     );
   end
 
@@ -224,7 +249,8 @@ module tbr_top
       .o_refund      (refund),
       .o_llr_valid   (llr_valid),
       .i_llr_ready   (llr_ready),
-      .o_llr         (llr)
+      .o_llr         (llr),
+      .o_held_epochs (llr_held)
   );
 
   tbr_egr u_egr (

@@ -15,7 +15,8 @@ module tbr_fv_cmd
     input logic    [NUM_CARRIERS-1:0] i_framing_inc,
     input logic                       i_block_framing_inc,
     input logic    [NUM_CARRIERS-1:0] i_pivot_flag,
-    input events_t [NUM_CARRIERS-1:0] i_events
+    input events_t [NUM_CARRIERS-1:0] i_events,
+    input epoch_set_t                 i_held
 );
 
   localparam int WAIT_W = 5;
@@ -48,6 +49,15 @@ module tbr_fv_cmd
       .o_abort            (abort),
       .i_ing_abort_done   (i_ing_abort_done),
       .i_egr_abort_done   (i_egr_abort_done),
+      .i_rec_count        (2'd0),
+      .i_rec_carrier      ('0),
+      .i_rec_epoch        ('0),
+      .i_lat_take         (1'b0),
+      .i_lat_carrier      ('0),
+      .i_lat_epoch        ('0),
+      .i_disp_held        (i_held),
+      .i_srch_held        ('0),
+      .i_llr_held         ('0),
       .i_framing_inc      (i_framing_inc),
       .i_block_framing_inc(i_block_framing_inc),
       .i_pivot_flag       (i_pivot_flag),
@@ -71,6 +81,51 @@ module tbr_fv_cmd
 
   assign in_access = i_psel && i_penable;
 
+  // ABORT WRITES
+  // The held set stands in for the units. A bit that was clear may only be set
+  // for an epoch the carrier had one or two cycles before, because records are
+  // made with the current epoch and reported two cycles later.
+  logic                                       abort_write;
+  logic                                       abort_blocked;
+  logic                                       abort_free_r;  // unblocked ABORT write, not done
+  logic                                       held_ok;
+  epoch_set_t                                 held_r;
+  logic       [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_d1_r;
+  logic       [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_d2_r;
+
+  assign abort_write = i_pwrite && i_paddr == APB_ADDR_W'(12'h008) && i_pstrb[0] &&
+      i_pwdata[NUM_CARRIERS-1:0] != '0;
+
+  always_comb begin
+    abort_blocked = 1'b0;
+    held_ok = 1'b1;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (i_pwdata[c] && i_held[c][EPOCH_W'(epoch[c]+1'b1)]) begin
+        abort_blocked = 1'b1;
+      end
+      for (int e = 0; e < EPOCHS; e++) begin
+        if (i_held[c][e] && !held_r[c][e] && EPOCH_W'(e) != epoch_d1_r[c] &&
+            EPOCH_W'(e) != epoch_d2_r[c]) begin
+          held_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_free_r <= 1'b0;
+      held_r       <= '0;
+      epoch_d1_r   <= '0;
+      epoch_d2_r   <= '0;
+    end else begin
+      abort_free_r <= i_psel && !pready && abort_write && !abort_blocked;
+      held_r       <= i_held;
+      epoch_d1_r   <= epoch;
+      epoch_d2_r   <= epoch_d1_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       setup_r    <= 1'b0;
@@ -81,7 +136,7 @@ module tbr_fv_cmd
       setup_r    <= i_psel && !i_penable;
       wait_r     <= in_access && !pready;
       done_r     <= in_access && pready;
-      wait_cnt_r <= (in_access && !pready) ? wait_cnt_r + 1'b1 : '0;
+      wait_cnt_r <= (in_access && !pready && !abort_write) ? wait_cnt_r + 1'b1 : '0;
     end
   end
 
@@ -125,9 +180,13 @@ module tbr_fv_cmd
   assume property (@(posedge i_clk) !done_r || !i_penable);
   m_pop_valid :
   assume property (@(posedge i_clk) !i_rst_n || pop_ok);
+  m_held_old :
+  assume property (@(posedge i_clk) !i_rst_n || held_ok);
 
   a_push_bound :
   assert property (@(posedge i_clk) !i_rst_n || wait_cnt_r < WAIT_W'(PUSH_BOUND));
+  a_abort_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !abort_free_r || pready);
 `else
   m_enable_alone :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
@@ -141,9 +200,14 @@ module tbr_fv_cmd
   assume property (@(posedge i_clk) disable iff (!i_rst_n) in_access && pready |=> !i_penable);
   m_pop_valid :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) pop_ok);
+  m_held_old :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) held_ok);
 
   a_push_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_access |-> ##[0:PUSH_BOUND-1] pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_access && !abort_write |-> ##[0:PUSH_BOUND-1] pready);
+  a_abort_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_free_r |-> pready);
 `endif
 
 endmodule

@@ -19,6 +19,8 @@ module tbr_fv_disp
   logic                      bypass_valid;
   re_tag_t                   bypass;
 
+  epoch_set_t held_epochs;  // read by tbr_cmd, not here
+
   tbr_disp u_disp (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -34,7 +36,8 @@ module tbr_fv_disp
       .o_bypass      (bypass),
       .i_refund_valid(i_refund_valid),
       .i_refund      (i_refund),
-      .i_slot_free   (i_slot_free)
+      .i_slot_free   (i_slot_free),
+      .o_held_epochs (held_epochs)
   );
 
   // ROUTES OF ONE RE

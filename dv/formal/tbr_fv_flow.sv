@@ -44,6 +44,8 @@ module tbr_fv_flow
   refund_t                    refund;
   logic    [NUM_CARRIERS-1:0] slot_free;
 
+  epoch_set_t held_epochs;  // read by tbr_cmd, not here
+
   tbr_disp u_disp (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -59,7 +61,8 @@ module tbr_fv_flow
       .o_bypass      (bypass),
       .i_refund_valid(refund_valid),
       .i_refund      (refund),
-      .i_slot_free   (slot_free)
+      .i_slot_free   (slot_free),
+      .o_held_epochs (held_epochs)
   );
 
   // COMPLETION CHANNEL

@@ -29,6 +29,10 @@ module tbr_fv_ing
   logic                                       re_valid;
   re_rec_t                                    re;
 
+  logic [1:0] rec_count;  // counted by tbr_cmd, not here
+  logic [CAR_IDX_W-1:0] rec_carrier;
+  logic [EPOCH_W-1:0] rec_epoch;
+
   tbr_ing u_ing (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -49,7 +53,10 @@ module tbr_fv_ing
       .o_grp              (grp),
       .o_re_valid         (re_valid),
       .i_re_ready         (1'b1),
-      .o_re               (re)
+      .o_re               (re),
+      .o_rec_count        (rec_count),
+      .o_rec_carrier      (rec_carrier),
+      .o_rec_epoch        (rec_epoch)
   );
 
   // DESCRIPTOR QUEUE MODEL

@@ -18,6 +18,8 @@ module tbr_fv_llr
   logic                       llr_valid;
   llr_rec_t                   llr;
 
+  epoch_set_t held_epochs;  // read by tbr_cmd, not here
+
   tbr_llr u_llr (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -32,7 +34,8 @@ module tbr_fv_llr
       .o_refund      (refund),
       .o_llr_valid   (llr_valid),
       .i_llr_ready   (i_llr_ready),
-      .o_llr         (llr)
+      .o_llr         (llr),
+      .o_held_epochs (held_epochs)
   );
 
 `ifdef FORMAL

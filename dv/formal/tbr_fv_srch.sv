@@ -20,6 +20,8 @@ module tbr_fv_srch
   logic    result_valid;
   result_t result;
 
+  epoch_set_t held_epochs;  // read by tbr_cmd, not here
+
   tbr_srch u_srch (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -29,7 +31,8 @@ module tbr_fv_srch
       .i_search      (i_search),
       .o_result_valid(result_valid),
       .i_result_ready(i_result_ready),
-      .o_result      (result)
+      .o_result      (result),
+      .o_held_epochs (held_epochs)
   );
 
   // LEGAL JOBS

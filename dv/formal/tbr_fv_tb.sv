@@ -87,6 +87,8 @@ module tbr_fv_tb;
   logic       [NUM_CARRIERS-1:0] cmd_framing;
   logic                          cmd_block_framing;
   events_t    [NUM_CARRIERS-1:0] cmd_events;
+  epoch_set_t                    cmd_held;
+  logic       [NUM_CARRIERS-1:0][EPOCH_W-1:0] cmd_epoch_prev;
   int                            cmd_pops = 0;
   int                            cmd_sat_holds = 0;
   int                            cmd_sat_clears = 0;
@@ -170,6 +172,20 @@ module tbr_fv_tb;
     end
   end
 
+  // Held epochs fade at random, and new ones are those of the cycle before.
+  always @(posedge clk) begin
+    cmd_epoch_prev <= u_cmd.epoch;
+  end
+
+  always @(negedge clk) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int e = 0; e < EPOCHS; e++) begin
+        cmd_held[c][e] = rst_n && ((cmd_held[c][e] && $urandom_range(15) != 0) ||
+            (EPOCH_W'(e) == cmd_epoch_prev[c] && $urandom_range(3) == 0));
+      end
+    end
+  end
+
   always @(negedge clk) begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       desc_pop[c] = rst_n && u_cmd.desc_view[c].valid[0] && ($urandom_range(19) == 0);
@@ -223,7 +239,8 @@ module tbr_fv_tb;
       .i_framing_inc      (cmd_framing),
       .i_block_framing_inc(cmd_block_framing),
       .i_pivot_flag       ('0),
-      .i_events           (cmd_events)
+      .i_events           (cmd_events),
+      .i_held             (cmd_held)
   );
 
   // INPUT STREAM

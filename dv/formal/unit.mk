@@ -39,7 +39,7 @@ FORMAL_PROOFS := \
 	fifo_depth4:tbr_fifo:depth4
 
 FORMAL_SV := $(wildcard dv/formal/*.sv)
-FORMAL_RTL := rtl/tbr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv rtl/tbr_cmd.sv \
+FORMAL_RTL := rtl/tbr_pkg.sv rtl/tbr_fifo.sv rtl/tbr_ram_1r1w.sv rtl/tbr_cmd_flight.sv rtl/tbr_cmd.sv \
 	rtl/tbr_ing_out.sv rtl/tbr_ing.sv rtl/tbr_llr_pkg.sv rtl/tbr_llr_leaf.sv rtl/tbr_llr_bit.sv rtl/tbr_llr.sv \
 	rtl/tbr_disp_queue.sv rtl/tbr_disp_pool.sv \
 	rtl/tbr_disp.sv \

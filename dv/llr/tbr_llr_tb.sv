@@ -39,6 +39,8 @@ module tbr_llr_tb;
   logic                                     llr_ready;
   llr_rec_t                                 llr;
 
+  epoch_set_t held_epochs;  // read by tbr_cmd, not here
+
   tbr_llr u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -53,7 +55,8 @@ module tbr_llr_tb;
       .o_refund      (refund),
       .o_llr_valid   (llr_valid),
       .i_llr_ready   (llr_ready),
-      .o_llr         (llr)
+      .o_llr         (llr),
+      .o_held_epochs (held_epochs)
   );
 
   // RANDOM SOURCE
@@ -351,6 +354,18 @@ module tbr_llr_tb;
       $display("ERROR cycle %0d: %s", cycle, message);
     end
   endtask
+
+  // A record waiting at the output is in the held epochs a cycle later
+  logic    llr_seen_r;
+  re_tag_t llr_tag_r;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && llr_seen_r && !held_epochs[int'(llr_tag_r.carrier)][llr_tag_r.epoch]) begin
+      error($sformatf("epoch %0d of a waiting LLR record not held", llr_tag_r.epoch));
+    end
+    llr_seen_r <= i_rst_n && llr_valid;
+    llr_tag_r  <= llr.tag;
+  end
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -28,6 +28,8 @@ module tbr_srch_tb;
   logic                                    result_ready;
   result_t                                 result;
 
+  epoch_set_t held_epochs;  // read by tbr_cmd, not here
+
   tbr_srch dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -37,7 +39,8 @@ module tbr_srch_tb;
       .i_search      (search),
       .o_result_valid(result_valid),
       .i_result_ready(result_ready),
-      .o_result      (result)
+      .o_result      (result),
+      .o_held_epochs (held_epochs)
   );
 
   initial clk = 1'b0;
@@ -52,6 +55,7 @@ module tbr_srch_tb;
   int          errors;
   int          load_errors;
   int          result_errors;
+  int          held_errors;
   int          dropped;
   int          seed;
   int          ready_pct;
@@ -464,7 +468,7 @@ module tbr_srch_tb;
       errors++;
     end
 
-    errors = errors + load_errors + result_errors + reset_errors;
+    errors = errors + load_errors + result_errors + reset_errors + held_errors;
     $display("%0d results checked, %0d loaded", checked, loaded);
     $display(
         "cap hits %0d, greedy %0d, lists emptied %0d, leaf stops %0d, held passes %0d, child ties %0d",
@@ -481,6 +485,19 @@ module tbr_srch_tb;
       $display("0 passed, 1 failed");
       $fatal(1, "%0d errors", errors);
     end
+  end
+
+  // A result waiting at the output is in the held epochs a cycle later
+  logic    result_seen_r;
+  re_tag_t result_tag_r;
+
+  always @(posedge clk) begin
+    if (rst_n && result_seen_r && !held_epochs[int'(result_tag_r.carrier)][result_tag_r.epoch]) begin
+      $error("epoch %0d of a waiting result not held", result_tag_r.epoch);
+      held_errors++;
+    end
+    result_seen_r <= rst_n && result_valid;
+    result_tag_r  <= result.tag;
   end
 
   initial begin

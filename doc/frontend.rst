@@ -145,9 +145,8 @@ the previous cycle, and a record that moves from one unit to the next at a
 clock edge is still shown by the unit it left. The decision registered in
 cycle d thus sees every record of cycle d - 1. That is enough, because a
 record is only ever made with the current epoch, and the target epoch is not
-current in cycles d - 1 to d + 1. The queues of tbr_disp need no report,
-because they take only current records and are emptied in the cycle after an
-abort.
+current in cycles d - 1 to d + 1. The dispatch note gives why the queues of
+tbr_disp need no report.
 
 Counters and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -12,12 +12,13 @@ depth 15
 smtbmc yices
 
 [script]
-small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_cmd tbr_pkg.sv tbr_cmd.sv tbr_fv_cmd_check.sv tbr_fv_cmd_count.sv tbr_fv_cmd.sv
-large: read_slang -D FORMAL --top tbr_fv_cmd tbr_pkg.sv tbr_cmd.sv tbr_fv_cmd_check.sv tbr_fv_cmd_count.sv tbr_fv_cmd.sv
+small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_cmd tbr_pkg.sv tbr_cmd_flight.sv tbr_cmd.sv tbr_fv_cmd_check.sv tbr_fv_cmd_count.sv tbr_fv_cmd.sv
+large: read_slang -D FORMAL --top tbr_fv_cmd tbr_pkg.sv tbr_cmd_flight.sv tbr_cmd.sv tbr_fv_cmd_check.sv tbr_fv_cmd_count.sv tbr_fv_cmd.sv
 prep -top tbr_fv_cmd
 
 [files]
 rtl/tbr_pkg.sv
+rtl/tbr_cmd_flight.sv
 rtl/tbr_cmd.sv
 dv/formal/tbr_fv_cmd_check.sv
 dv/formal/tbr_fv_cmd_count.sv

@@ -14,7 +14,21 @@ module tbr_fv_cmd_check
     input logic       [NUM_CARRIERS-1:0]               o_abort,
     input desc_view_t [NUM_CARRIERS-1:0]               o_desc_view,
     input logic       [NUM_CARRIERS-1:0][QCOUNT_W-1:0] count_r,
-    input logic       [  PUSH_CNT_W-1:0]               push_cnt_r
+    input logic       [  PUSH_CNT_W-1:0]               push_cnt_r,
+    input logic                                        i_psel,
+    input logic                                        i_penable,
+    input logic                                        i_pwrite,
+    input logic       [             3:0]               i_pstrb,
+    input logic                                        pending_r,
+    input logic                                        sel_match,
+    input logic       [NUM_CARRIERS-1:0]               car_hit_r,
+    input logic       [NUM_CARRIERS-1:0]               addr_car,
+    input logic                                        write_r,
+    input logic                                        write_bytes_r,
+    input logic       [NUM_CARRIERS-1:0]               abort_req_r,
+    input logic       [NUM_CARRIERS-1:0]               abort_fire_r,
+    input logic       [NUM_CARRIERS-1:0]               addr_abort,
+    input epoch_set_t                                  flight_held
 );
 
   // One remainder bit per wait cycle, as in tbr_cmd
@@ -108,15 +122,47 @@ module tbr_fv_cmd_check
 `endif
   end
 
-  // PUSH WAIT
+  // PUSH WAIT AND ABORT WRITE
+  // A held ABORT write can outlast the induction depth, so the decode of a
+  // pending transfer is tied to the stable APB inputs. The harness ties the
+  // record counts off, so the count's set stays empty.
+  logic decode_ok;
+  logic abort_req_ok;
+  logic abort_fire_ok;
+
+  assign decode_ok = !(pending_r && i_psel) || (sel_match && car_hit_r == addr_car &&
+      write_r == i_pwrite && write_bytes_r == (i_pwrite && i_pstrb != '0));
+  assign abort_req_ok = !(pending_r && i_psel) || abort_req_r == addr_abort;
+  assign abort_fire_ok = abort_fire_r == '0 ||
+      (pending_r && i_psel && i_penable && abort_fire_r == abort_req_r);
+
 `ifdef FORMAL
   a_cmd_push_count :
   assert property (@(posedge i_clk) !i_rst_n || push_cnt_r <= PUSH_CNT_W'(PUSH_WAIT));
+  a_cmd_decode :
+  assert property (@(posedge i_clk) !i_rst_n || decode_ok);
+  a_cmd_abort_req :
+  assert property (@(posedge i_clk) !i_rst_n || abort_req_ok);
+  a_cmd_abort_fire :
+  assert property (@(posedge i_clk) !i_rst_n || abort_fire_ok);
+  a_cmd_flight_empty :
+  assert property (@(posedge i_clk) !i_rst_n || flight_held == '0);
 `else
   a_cmd_push_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_cnt_r <= PUSH_CNT_W'(PUSH_WAIT));
+  a_cmd_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decode_ok);
+  a_cmd_abort_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_req_ok);
+  a_cmd_abort_fire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_fire_ok);
+  a_cmd_flight_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_held == '0);
 `endif
 
 endmodule
 
-bind tbr_cmd tbr_fv_cmd_check u_fv_check (.*);
+bind tbr_cmd tbr_fv_cmd_check u_fv_check (
+    .*,
+    .sel_match(sel_r == addr_sel)
+);

@@ -488,16 +488,18 @@ module tbr_srch_tb;
   end
 
   // A result waiting at the output is in the held epochs a cycle later
-  logic    result_seen_r;
-  re_tag_t result_tag_r;
+  logic                 result_seen_r;
+  logic [CAR_IDX_W-1:0] result_carrier_r;
+  logic [  EPOCH_W-1:0] result_epoch_r;
 
   always @(posedge clk) begin
-    if (rst_n && result_seen_r && !held_epochs[int'(result_tag_r.carrier)][result_tag_r.epoch]) begin
-      $error("epoch %0d of a waiting result not held", result_tag_r.epoch);
+    if (rst_n && result_seen_r && !held_epochs[int'(result_carrier_r)][result_epoch_r]) begin
+      $error("epoch %0d of a waiting result not held", result_epoch_r);
       held_errors++;
     end
-    result_seen_r <= rst_n && result_valid;
-    result_tag_r  <= result.tag;
+    result_seen_r    <= rst_n && result_valid;
+    result_carrier_r <= result.tag.carrier;
+    result_epoch_r   <= result.tag.epoch;
   end
 
   initial begin

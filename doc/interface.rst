@@ -479,10 +479,9 @@ An RE of an aborted job is dropped by the first unit that checks it: dispatch
 for an RE still in the front end, the search engine or the LLR stage for an
 RE being searched, and the output reorder buffer for an RE whose LLRs are
 ready. The wait is therefore short while the block moves, but it has no fixed
-bound.
-REs of both carriers pass the front end in arrival order, so a held RE of
-carrier c can wait behind REs of the other carrier, and those wait for their
-own reorder slots. While the sink holds ``TREADY`` low, the write can be held
+bound. REs of both carriers pass the front end in arrival order, so a held RE
+of carrier c can wait behind REs of the other carrier, and those wait for
+their own reorder slots. While the sink holds ``TREADY`` low, the write can be held
 as long as the sink stalls. A testbench must accept any wait of a held
 write. The write takes effect in its completing cycle like any other
 ``ABORT`` write.

@@ -174,7 +174,7 @@ module tbr_fv_tb;
 
   // Held epochs fade at random, and new ones are those of the cycle before.
   always @(posedge clk) begin
-    cmd_epoch_prev <= u_cmd.epoch;
+    cmd_epoch_prev <= rst_n ? u_cmd.epoch : '0;
   end
 
   always @(negedge clk) begin

@@ -259,21 +259,23 @@ module tbr_ing_out
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [NUM_CARRIERS-1:0]               chk_open_r;
-  logic [NUM_CARRIERS-1:0][NUM_RE_W-1:0] chk_idx_r;
-  logic [NUM_CARRIERS-1:0][ EPOCH_W-1:0] chk_epoch_r;
-  logic [NUM_CARRIERS-1:0]               chk_job_r;
-  logic [    NUM_RE_W-1:0]               chk_expect;
-  logic                                  chk_same_job;
+  logic  [NUM_CARRIERS-1:0]               chk_open_r;
+  logic  [NUM_CARRIERS-1:0][NUM_RE_W-1:0] chk_idx_r;
+  logic  [NUM_CARRIERS-1:0][ EPOCH_W-1:0] chk_epoch_r;
+  logic  [NUM_CARRIERS-1:0]               chk_job_r;
+  desc_t [NUM_CARRIERS-1:0]               chk_desc_r;
+  logic  [    NUM_RE_W-1:0]               chk_expect;
+  logic                                   chk_same_job;
 
-  // Index the next RE of each carrier's job should have. A new epoch starts
-  // a new job, because an abort may cut a job short.
+  // Index the next RE of each carrier's job should have. A new epoch or a new
+  // descriptor starts a new job, because an abort may cut a job short, and
+  // after eight aborts the epoch alone can match the cut job again.
   always_comb begin
     chk_expect   = '0;
     chk_same_job = 1'b1;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       if (o_re.job.carrier == CAR_IDX_W'(c) && chk_open_r[c] &&
-          chk_epoch_r[c] == o_re.job.epoch) begin
+          chk_epoch_r[c] == o_re.job.epoch && chk_desc_r[c] == o_re.job.desc) begin
         chk_expect   = chk_idx_r[c];
         chk_same_job = chk_job_r[c] == o_re.job.job;
       end
@@ -290,6 +292,7 @@ module tbr_ing_out
           chk_idx_r[c]   <= chk_expect + 1'b1;
           chk_epoch_r[c] <= o_re.job.epoch;
           chk_job_r[c]   <= o_re.job.job;
+          chk_desc_r[c]  <= o_re.job.desc;
         end
       end
     end

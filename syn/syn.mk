@@ -147,6 +147,25 @@ synth-units:
 synth-check-%: synth-part-%
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$*
 
+# THROUGH PATHS
+# Every input that reaches an output of a unit without a register, in both
+# builds, one line per input and output. The list of tbr_list is apart from
+# that of tbr_srch, which contains it.
+THROUGH_UNITS := $(SYN_UNITS) tbr_list
+THROUGH_DIR := $(SYN_BUILD)/through
+
+.PHONY: through
+
+through: $(foreach build,$(BUILDS),$(foreach unit,$(THROUGH_UNITS),$(THROUGH_DIR)/$(unit)-$(build).txt))
+	cat $^ > $(THROUGH_DIR)/through.txt
+	@cat $(THROUGH_DIR)/through.txt
+
+$(THROUGH_DIR)/%.txt: syn/through.tcl $(RTL)
+	@mkdir -p $(THROUGH_DIR)
+	TBR_UNIT=$(word 1,$(subst -, ,$*)) TBR_BUILD=$(word 2,$(subst -, ,$*)) TBR_THROUGH=$@.part \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(THROUGH_DIR)/$*.log -c syn/through.tcl
+	mv -f $@.part $@
+
 # LAYOUT
 # A unit past PNR_MAX_CELLS after synthesis is laid out by its parts, each
 # part synthesized as a top of its own with the small build's sizes. Routing

@@ -1,3 +1,128 @@
+# PORT SHARES
+# Maximum port delay as a share of the period. A unit port takes one half
+# unless it is listed here, so that on every link the sender's output delay
+# and the receiver's input delay add up to one period. A path from an input to
+# an output without a register must be listed under through paths, or
+# syn/sta.tcl fails the run.
+set unit_default 0.5
+set part_default 0.4
+set port_shares {
+  tbr_top {
+    i_rst_n      0.10  "reset from the system's synchronizer flop"
+    i_psel       0.30  "APB request, leaves 40% for the response"
+    i_penable    0.30  "APB request, leaves 40% for the response"
+    o_prdata     0.30  "APB response, read in the access cycle"
+    o_pready     0.30  "APB response, read in the access cycle"
+    o_pslverr    0.30  "APB response, read in the access cycle"
+    i_m_tready   0.40  "sink ready, also gates the event counts"
+  }
+  tbr_cmd {
+    i_rst_n      0.25  "after the top's reset tree"
+    i_psel       0.30  "APB request, leaves 40% for the response"
+    i_penable    0.30  "APB request, leaves 40% for the response"
+    o_prdata     0.30  "APB response, read in the access cycle"
+    o_pready     0.30  "APB response, read in the access cycle"
+    o_pslverr    0.30  "APB response, read in the access cycle"
+    i_desc_pop   0.30  "pop from ingress registers, reaches the read data"
+    o_abort      0.75  "register output to two units"
+    o_epoch      0.75  "register output to five units"
+    i_events     0.70  "formed from the sink ready in tbr_egr"
+  }
+  tbr_ing {
+    i_rst_n      0.25  "after the top's reset tree"
+    o_desc_pop   0.70  "reaches the APB read data in tbr_cmd"
+    i_abort      0.25  "register output of tbr_cmd"
+    i_epoch      0.25  "register output of tbr_cmd"
+  }
+  tbr_irc {
+    i_rst_n      0.25  "after the top's reset tree"
+  }
+  tbr_qr {
+    i_rst_n      0.25  "after the top's reset tree"
+  }
+  tbr_rot {
+    i_rst_n      0.25  "after the top's reset tree"
+    o_lat        0.70  "reaches the lattice ready in tbr_disp"
+    i_lat_ready  0.60  "formed from the lattice record in tbr_disp"
+  }
+  tbr_disp {
+    i_rst_n      0.25  "after the top's reset tree"
+    i_epoch      0.25  "register output of tbr_cmd"
+    i_lat        0.30  "FIFO output of tbr_rot"
+    o_lat_ready  0.40  "stale and full checks of the lattice record"
+    o_search     0.40  "carrier select follows the epoch compare"
+    i_load_ready 0.40  "engine ready after its own context logic"
+    o_load_valid 0.35  "engine pick from the load ready"
+    i_bypass_ready 0.30  "arbiter grant of tbr_llr"
+  }
+  tbr_srch {
+    i_rst_n      0.25  "after the top's reset tree"
+    i_epoch      0.25  "register output of tbr_cmd"
+    o_load_ready 0.60  "passes through the engine pick of tbr_disp"
+    i_load_valid 0.65  "engine pick of tbr_disp"
+    i_search     0.60  "carrier select of tbr_disp"
+  }
+  tbr_llr {
+    i_rst_n      0.25  "after the top's reset tree"
+    i_epoch      0.25  "register output of tbr_cmd"
+    o_bypass_ready 0.70  "reaches the engine pick of tbr_disp"
+  }
+  tbr_egr {
+    i_rst_n      0.25  "after the top's reset tree"
+    i_epoch      0.25  "register output of tbr_cmd"
+    i_abort      0.25  "register output of tbr_cmd"
+    i_m_tready   0.40  "sink ready, also gates the event counts"
+    o_events     0.30  "counted by tbr_cmd in the same cycle"
+  }
+}
+
+# THROUGH PATHS
+# Every input that reaches an output of a unit without a register
+set through_paths {
+  tbr_top {
+    {i_psel i_penable}  {o_prdata o_pready o_pslverr}
+    i_rst_n             {o_prdata o_pready o_pslverr o_irq o_s_tready o_m_tvalid}
+  }
+  tbr_cmd {
+    {i_psel i_penable}  {o_prdata o_pready o_pslverr}
+    i_desc_pop          o_prdata
+    i_rst_n             {o_prdata o_pready o_pslverr o_irq}
+  }
+  tbr_ing {
+    i_rst_n             o_s_tready
+  }
+  tbr_irc {
+    i_rst_n             {o_grp_ready o_re_ready}
+  }
+  tbr_qr {
+    i_rst_n             o_grp_ready
+  }
+  tbr_rot {
+    i_rst_n             {o_qr_ready o_re_ready}
+  }
+  tbr_disp {
+    {i_epoch i_lat}     o_lat_ready
+    i_epoch             {o_search o_load_valid}
+    {i_load_ready i_bypass_ready} o_load_valid
+    i_rst_n             o_lat_ready
+  }
+  tbr_srch {
+    i_rst_n             {o_load_ready o_result_valid}
+  }
+  tbr_llr {
+  }
+  tbr_egr {
+    i_abort             o_abort_done
+    i_m_tready          o_events
+    i_rst_n             {o_llr_ready o_m_tvalid}
+  }
+}
+
+# syn/sta.tcl reads the tables alone
+if { [info exists tbr_tables_only] } {
+  return
+}
+
 current_design $::env(DESIGN_NAME)
 
 # 368.64 MHz, in picoseconds
@@ -27,12 +152,31 @@ if { [llength $flops] > 0 } {
 }
 
 # PORT DELAYS
-# The neighbours get 40% of the period at every port. A path through the unit
-# without a register, such as i_epoch to o_search in tbr_disp or i_epoch to
-# o_load_ready in the engine, is left the remaining 20%. The minimum delays
-# give 50 ps of hold margin either way.
+# The parts of split units and tbr_list keep 40% on every port. Their budgets
+# do not add up, and the paths between them are timed by their unit's own
+# synthesis.
+set design $::env(DESIGN_NAME)
+if { [dict exists $port_shares $design] } {
+  set default_share $unit_default
+  set shares [dict get $port_shares $design]
+} else {
+  set default_share $part_default
+  set shares {}
+}
 set inputs [delete_from_list [all_inputs] $clk_port]
-set_input_delay -max [expr {$clk_period * 0.4}] -clock core_clock {*}$reference_pin $inputs
+set_input_delay -max [expr {$clk_period * $default_share}] -clock core_clock {*}$reference_pin $inputs
 set_input_delay -min 50 -clock core_clock {*}$reference_pin $inputs
-set_output_delay -max [expr {$clk_period * 0.4}] -clock core_clock {*}$reference_pin [all_outputs]
+set_output_delay -max [expr {$clk_period * $default_share}] -clock core_clock {*}$reference_pin [all_outputs]
 set_output_delay -min -50 -clock core_clock {*}$reference_pin [all_outputs]
+
+foreach {name share reason} $shares {
+  set ports [get_ports -quiet $name]
+  if { [llength $ports] == 0 } {
+    error "no port $name on $design for its share"
+  }
+  if { [string match i_* $name] } {
+    set_input_delay -max [expr {$clk_period * $share}] -clock core_clock {*}$reference_pin $ports
+  } else {
+    set_output_delay -max [expr {$clk_period * $share}] -clock core_clock {*}$reference_pin $ports
+  }
+}

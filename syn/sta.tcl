@@ -3,6 +3,69 @@ source $::env(SCRIPTS_DIR)/load.tcl
 set stage $::env(TBR_STAGE)
 set summary_file $::env(TBR_SUMMARY)
 set failures {}
+set lines {}
+
+proc record { key value } {
+  global lines
+  lappend lines "$key $value"
+}
+
+proc port_name { object } {
+  regsub {\[[0-9]+\]$} [get_full_name $object] {} name
+  return $name
+}
+
+# THROUGH PATHS
+# Every input that reaches an output without a register must be a path that
+# the port shares of syn/constraint.sdc budget. This runs before the reset
+# paths are cut, and only on designs with a table there.
+proc check_through_paths {} {
+  global failures
+  set tbr_tables_only 1
+  source $::env(SDC_FILE)
+  set design $::env(DESIGN_NAME)
+  if { ![dict exists $through_paths $design] } {
+    return
+  }
+  set listed {}
+  foreach {inputs outputs} [dict get $through_paths $design] {
+    foreach input $inputs {
+      foreach output $outputs {
+        lappend listed "$input $output"
+      }
+    }
+  }
+
+  set buses [dict create]
+  foreach port [all_inputs] {
+    if { [port_name $port] != "i_clk" } {
+      dict lappend buses [port_name $port] $port
+    }
+  }
+  set outputs [all_outputs]
+  set found {}
+  foreach bus [lsort [dict keys $buses]] {
+    set paths [find_timing_paths -from [dict get $buses $bus] -to $outputs -path_delay max \
+                 -group_path_count [llength $outputs] -endpoint_path_count 1]
+    foreach path $paths {
+      set pair "$bus [port_name [get_property $path endpoint]]"
+      if { [lsearch -exact $found $pair] < 0 } {
+        lappend found $pair
+      }
+    }
+  }
+  foreach pair [lsort $found] {
+    record through $pair
+    if { [lsearch -exact $listed $pair] < 0 } {
+      lappend failures "through path [join $pair { to }] without a budget"
+    }
+  }
+  foreach pair [lsort $listed] {
+    if { [lsearch -exact $found $pair] < 0 } {
+      record through_unused $pair
+    }
+  }
+}
 
 if { $stage == "synth" } {
   if { [env_var_exists_and_non_empty TBR_NETLIST] } {
@@ -10,12 +73,14 @@ if { $stage == "synth" } {
   } else {
     load_design 1_synth.odb 1_synth.sdc
   }
+  check_through_paths
 
   # The reset net has no buffer tree before placement, so its slew would
   # swamp every path. Reset timing is signed off after routing instead.
   set_false_path -from [get_ports i_rst_n]
 } elseif { $stage == "route" } {
   load_design 5_route.odb 5_route.sdc
+  check_through_paths
   set_propagated_clock [all_clocks]
   define_process_corner -ext_model_index 0 X
   extract_parasitics -ext_model_file $::env(RCX_RULES)
@@ -67,12 +132,6 @@ if { $stage == "synth" } {
 }
 
 set block [ord::get_db_block]
-set lines {}
-
-proc record { key value } {
-  global lines
-  lappend lines "$key $value"
-}
 
 if { $stage == "route" } {
   set whole [dict get $unannotated whole]

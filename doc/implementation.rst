@@ -6,7 +6,7 @@ flow configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``). Synthesis reads the RTL with the slang front end and
 defines ``TBR_ASAP7_MACROS``, so the RAM wrapper ``tbr_ram_1r1w`` maps its
 arrays onto fakeregfile macros. Timing is checked at the slow (WC) and fast
-(BC) corners at 368.64 MHz (2,713 ps).
+(BC) corners at 368.64 MHz, constrained at 2,712 ps.
 
 The large build is synthesized and timed. The small build is laid out and
 simulated at gate level one unit or part at a time, because the block is far
@@ -26,6 +26,8 @@ Target                               Run
 ``make synth-link``                  Linking and timing of the existing netlists and views
 ``make pnr UNIT=<unit>``             Small build, one unit or part through detailed routing
 ``make pnr-parts UNIT=<unit>``       ``make pnr`` on each part of a unit in turn
+``make pnr-view UNIT=<unit>``        One routed unit judged again, and its timing models
+``make pnr-link``                    Small-build top linked with unit models, after layout
 ``make gate-check UNIT=<unit>``      Small-build netlist started from X through reset
 ``make gate-smoke UNIT=<unit>``      Small-build netlist in the top-level testbench
 ``make synth-engine``                One engine, Yosys and OpenSTA, ideal clock
@@ -38,10 +40,51 @@ the search engine note (Timing).
 Constraints
 -----------
 
-There is one clock (``core_clock`` on ``i_clk``, 2,713 ps). Every input and
-output has a maximum delay of 40% of the period, the neighbour's share, so a
-path through a unit without a register is left 20%. The minimum delays (50 ps
-on inputs, -50 ps on outputs) give 50 ps of hold margin both ways.
+There is one clock (``core_clock`` on ``i_clk``, 2,712 ps). Each unit is
+laid out on its own, so its port delays stand for its neighbours. The
+maximum delay of a unit port is half the period unless the table in
+``syn/constraint.sdc`` gives it another share. The shares are chosen so that
+on every link the sender's output delay and the receiver's input delay add up
+to one period. Where a unit has a path from an input to an output without a
+register, the shares along the whole chain add up to one period as well:
+
+=================================  ================  ================  ================
+Chain                              Start             Through           End
+=================================  ================  ================  ================
+APB request to response            30%, APB master   40%, tbr_cmd      30%, APB master
+Descriptor pop to read data        30%, tbr_ing      40%, tbr_cmd      30%, APB master
+Abort to abort done                25%, tbr_cmd      25%, tbr_egr      50%, tbr_cmd
+Sink ready to event counts         40%, sink         20%, tbr_egr      40%, tbr_cmd
+Epoch to search record             25%, tbr_cmd      35%, tbr_disp     40%, tbr_srch
+Epoch to load valid                25%, tbr_cmd      40%, tbr_disp     35%, tbr_srch
+Load ready to load valid           40%, tbr_srch     25%, tbr_disp     35%, tbr_srch
+Bypass ready to load valid         30%, tbr_llr      35%, tbr_disp     35%, tbr_srch
+Lattice record to lattice ready    30%, tbr_rot      30%, tbr_disp     40%, tbr_rot
+Epoch to lattice ready             25%, tbr_cmd      35%, tbr_disp     40%, tbr_rot
+Reset to a ready or valid          25%, reset tree   15% or more       60% or less
+=================================  ================  ================  ================
+
+``o_abort`` and ``o_epoch`` of tbr_cmd leave from registers, so they take an
+output delay of 75% and every receiver sees them at 25%. The reset reaches
+the top's ``i_rst_n`` at 10% and every unit's ``i_rst_n`` at 25%. These rest
+on two assumptions that no run checks: the system drives the reset from a
+synchronizer flop on ``core_clock``, and the top's reset buffer tree takes at
+most 15% (407 ps). The top is not laid out, and before placement the reset
+paths are cut.
+
+``syn/sta.tcl`` lists every input of the design that reaches an output without
+a register (``through`` in the summary) and fails the run on a pair that the
+table in ``syn/constraint.sdc`` does not list, so a new through path cannot
+pass unnoticed. A listed pair that is not found is given as
+``through_unused``. The check runs on the units and the top, at synthesis and
+after routing. ``make through`` finds the same paths in the RTL with Yosys, in
+both builds.
+
+The parts of split units (``PNR_PARTS_<unit>`` in ``syn/syn.mk``) and
+tbr_list keep 40% on every port, and their port budgets do not add up. The
+paths between the parts of a unit are timed only by the unit's own synthesis
+in ``make synth``, before placement. The minimum delays (50 ps on inputs,
+-50 ps on outputs) give 50 ps of hold margin both ways on every design.
 
 Port delays are counted from the clock pin of the unit's first flop by name
 (``-reference_pin``), because the neighbouring units sit on the same clock
@@ -60,8 +103,10 @@ The exceptions are these:
 - Before placement, hold is reported but not judged, because the flow repairs
   hold after clock tree synthesis.
 - Hold is repaired with a margin of 30 ps (``HOLD_SLACK_MARGIN``), because the
-  repair sees estimated parasitics. With 10 ps, extraction took 19 ps back on
-  the read address of a RAM macro in tbr_disp at BC.
+  repair sees estimated parasitics and sign-off sees extracted ones. On
+  ``tbr_llr_bit`` the worst hold slack fell from 36.3 ps after global routing
+  to 33.8 ps on the extracted route, at BC. Being one small part, it does not
+  yet support a smaller margin.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script
   (``SYN_AREA_UNITS``) to save synthesis time. They are wide adder arrays with
   much setup slack, and the speed script takes 26 s of ABC on a CORDIC stage
@@ -346,6 +391,35 @@ register and a block has +1,304.3 ps (into the QAM input of a leaf). Its
 detailed routing took 28 minutes and 19.9 GB. The shell layouts of tbr_rot
 and tbr_srch have not been run, and the tbr_list block of tbr_srch alone
 takes 16.3 GB to route.
+
+Assembled timing
+~~~~~~~~~~~~~~~~
+
+Each unit meets its own port budgets, and ``make pnr-link`` times the paths
+that cross several units with the delays of their layouts. It links the small
+build's top, synthesized flat with every unit as a black box, with a timing
+model per corner of each unit on the abort and epoch paths, and times it as
+``make synth-link`` times the large build. Units that are not on these paths
+(tbr_irc, tbr_qr and tbr_llr) are removed from the linked netlist.
+
+``make pnr-view UNIT=<unit>`` makes the models. For a unit laid out whole
+(tbr_cmd, tbr_egr, tbr_ing and tbr_disp, ``LINK_ROUTED``) it judges the route
+again as ``make pnr`` does, with the extracted parasitics read back, and
+writes the models from that timing with the unit's own propagated clock. The
+engine and tbr_rot (``LINK_SYNTH``) are laid out by parts and have no routed
+view of the whole unit, so their models come from the synthesized small-build
+netlist, without wires and with an ideal clock. The engine's side of each path
+is therefore timed before placement, and only its parts are timed after
+routing, at 40% on their ports. ``PNR_HOME`` names the folder that holds the
+layouts (``small-<unit>``), which is ``build/syn`` by default.
+
+The links of ``LINKS_small`` are reported at both corners, and a link without
+a timed path fails the run, as does a unit that fails its own check. A model
+holds no register, so the link from tbr_cmd to itself is the abort that
+returns as abort done through tbr_egr, and the link from the engine to itself
+is the load ready that returns as load valid through tbr_disp. The top's
+wires are not placed and count as zero, and hold is reported but not judged,
+because the top has no clock tree of its own.
 
 Gate-level simulation
 ---------------------

@@ -26,7 +26,7 @@ set port_shares {
     i_desc_pop   0.30  "pop from ingress registers, reaches the read data"
     o_abort      0.75  "register output to two units"
     o_epoch      0.75  "register output to five units"
-    i_events     0.70  "formed from the sink ready in tbr_egr"
+    i_events     0.60  "formed from the sink ready in tbr_egr"
   }
   tbr_ing {
     i_rst_n      0.25  "after the top's reset tree"
@@ -72,7 +72,7 @@ set port_shares {
     i_epoch      0.25  "register output of tbr_cmd"
     i_abort      0.25  "register output of tbr_cmd"
     i_m_tready   0.40  "sink ready, also gates the event counts"
-    o_events     0.30  "counted by tbr_cmd in the same cycle"
+    o_events     0.40  "counted by tbr_cmd in the same cycle"
   }
 }
 

@@ -331,6 +331,74 @@ pnr-block:
 pnr-block-check:
 	$(call sta_check,$(SHELL_DIR),$(BLOCK),small,route,,$(call block_args,$(BLOCK)))
 
+# ASSEMBLED TIMING AFTER LAYOUT
+# The small build's top is linked with a timing model of each unit on the
+# abort and epoch paths and timed as synth-link times the large build. A unit
+# laid out whole by make pnr enters with its routed delays and the parasitics
+# extracted from its route. The engine and tbr_rot are laid out by parts, so
+# they enter as models of their synthesized netlists, without wires. tbr_irc,
+# tbr_qr and tbr_llr are on none of these paths and are left out of the
+# netlist. The top's own wires are not placed, so they count as zero.
+# PNR_HOME is the folder that holds the layouts (small-<unit>).
+.PHONY: pnr-link pnr-view
+
+PNR_HOME ?= $(SYN_BUILD)
+LINK_ROUTED ?= tbr_cmd tbr_egr tbr_ing tbr_disp
+LINK_SYNTH ?= tbr_srch tbr_rot
+LINK_UNITS = $(LINK_ROUTED) $(LINK_SYNTH)
+LINK_DIR := $(SYN_BUILD)/link-small
+LINK_TOP = $(abspath $(LINK_DIR))/results/asap7/tbr_top/base
+link_view = $(abspath $(PNR_HOME))/small-$(1)/view
+LINK_VIEWS = TBR_BLOCK_LEFS="$(foreach unit,$(LINK_UNITS),$(call link_view,$(unit))/$(unit).lef)" \
+  TBR_BLOCK_LIBS_WC="$(foreach unit,$(LINK_UNITS),$(call link_view,$(unit))/$(unit)_WC.lib)" \
+  TBR_BLOCK_LIBS_BC="$(foreach unit,$(LINK_UNITS),$(call link_view,$(unit))/$(unit)_BC.lib)" \
+  TBR_BLOCK_SUMMARIES="$(foreach unit,$(LINK_UNITS),$(unit)=$(call link_view,$(unit))/$(unit).summary)"
+# A model has no registers inside, so a link from a unit to itself is a path
+# that leaves it and comes back through another unit.
+LINKS_small ?= u_cmd:u_egr u_cmd:u_ing u_cmd:u_cmd u_cmd:u_disp u_cmd:g_engine.u_srch u_cmd:u_rot \
+  u_disp:g_engine.u_srch g_engine.u_srch:u_disp g_engine.u_srch:g_engine.u_srch u_rot:u_disp
+
+pnr-link: $(addprefix pnr-view-,$(LINK_UNITS))
+	@mkdir -p $(LINK_DIR)
+	$(call orfs,$(LINK_DIR),tbr_top,small) SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(SYN_UNITS)" \
+	  $(LINK_TOP)/1_2_yosys.v > $(LINK_DIR)/synth.log 2>&1 || { tail -20 $(LINK_DIR)/synth.log; exit 1; }
+	DROPPED='$(subst $(eval) ,|,$(filter-out $(LINK_UNITS),$(SYN_UNITS)))' perl -0pe \
+	  's/ #\(\n(?:[ \t]*\.\w+\([^()\n]*\),?\n)*[ \t]*\) / /g; \
+	  s/^[ \t]*(?:$$ENV{DROPPED}) \S+ \(\n.*?\n[ \t]*\);\n//gms' \
+	  $(LINK_TOP)/1_2_yosys.v > $(LINK_TOP)/1_2_linked.v
+	$(call sta_check,$(LINK_DIR),tbr_top,small,synth,1_2_linked.v,$(LINK_VIEWS) \
+	  TBR_LINKS="$(LINKS_small)" TBR_MACRO_OWNERS=)
+
+pnr-view-%:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-view UNIT=$*
+
+# One unit judged again and its models written, from its route or, for a unit
+# in LINK_SYNTH, from its synthesis in the folder that make pnr uses. A unit
+# that fails its check still gets its models, and pnr-link then fails on it.
+VIEW_STAGE = $(if $(filter $(UNIT),$(LINK_SYNTH)),synth,route)
+VIEW_HOME = $(PNR_HOME)/small-$(UNIT)
+
+pnr-view:
+	rm -rf $(VIEW_HOME)/view
+	@mkdir -p $(VIEW_HOME)/view
+ifneq ($(filter $(UNIT),$(LINK_SYNTH)),)
+	$(call orfs,$(VIEW_HOME),$(UNIT),small) synth > $(VIEW_HOME)/view/synth.log 2>&1 || \
+	  { tail -20 $(VIEW_HOME)/view/synth.log; exit 1; }
+else
+	@test -f $(VIEW_HOME)/results/asap7/$(UNIT)/base/5_route.odb || \
+	  { echo "no route of $(UNIT) in $(VIEW_HOME), lay it out with make pnr"; exit 1; }
+endif
+	$(call orfs,$(VIEW_HOME),$(UNIT),small) run RUN_SCRIPT=$(CURDIR)/syn/abstract.tcl \
+	  RUN_LOG_NAME_STEM=view TBR_STAGE=$(VIEW_STAGE) $(if $(filter synth,$(VIEW_STAGE)),TBR_NETLIST=1_2_yosys.v) \
+	  TBR_SUMMARY=$(call link_view,$(UNIT))/$(UNIT).summary TBR_MACRO_OWNERS="$(MACRO_OWNERS_$(UNIT))" \
+	  TBR_ABSTRACT_DIR=$(call link_view,$(UNIT)) > $(VIEW_HOME)/view/view.log 2>&1 || \
+	  { tail -20 $(VIEW_HOME)/view/view.log; exit 1; }
+	@echo "$(UNIT) small build, $(VIEW_STAGE) view:"
+	@cat $(VIEW_HOME)/view/$(UNIT).summary
+	@for view in $(UNIT).lef $(UNIT)_WC.lib $(UNIT)_BC.lib; do \
+	  test -s $(VIEW_HOME)/view/$$view || { echo "no $$view for $(UNIT)"; exit 1; }; \
+	done
+
 # GATE-LEVEL RESET CHECK
 # GATE_ARGS=+no_reset leaves reset deasserted, and the check must then fail.
 GATE_DIR = $(SYN_BUILD)/gate-$(GATE_TOP)$(if $(GATE_SHELL),-shell)

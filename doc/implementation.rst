@@ -133,8 +133,8 @@ inside tbr_srch.
 Measured with ``make synth``, whose netlists of tbr_irc, tbr_qr and the
 engine are checked by ``make synth-abstract`` inside it, and with
 ``make synth-unit`` on the netlists of the same run for the other units
-(large build, slack in ps, hold before any repair, "Internal" is register to
-register at WC):
+(large build, 40% on every port, slack in ps, hold before any repair,
+"Internal" is register to register at WC):
 
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 Unit      Cells      Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal  Result
@@ -152,8 +152,8 @@ tbr_egr   24,538     3,452   12      301.9     425.9     0.0      -6.4     1383.
 
 Every row reads the release RTL. The smallest margin, in tbr_disp from
 ``i_epoch`` to ``o_search``, is on a path through the unit without a
-register, so it carries both port budgets. The engine's worst path
-(``i_epoch`` to ``o_load_ready``) is of the same kind. The 48 macros of
+register, which these constraints left 20% of the period. The engine's worst
+path (``i_epoch`` to ``o_load_ready``) is of the same kind. The 48 macros of
 tbr_qr are 26 for the reorder RAMs, 6 for the tag delay lines, 2 for the
 sideband and 14 for the output buffer, and its CORDIC data path holds 80% of
 its cells.
@@ -202,8 +202,8 @@ Yosys took 26 minutes on tbr_irc (2.6 GB), 12 on tbr_llr, 10 on tbr_rot, 9 on
 tbr_srch and up to 2 on each other unit. No process of the run went past
 9.6 GB.
 
-Measured with ``make synth`` (slack in ps, before placement, hold reported
-only, ``u_srch`` for the sixteen ``g_engine.u_srch``):
+Measured with ``make synth`` (40% on every port, slack in ps, before
+placement, hold reported only, ``u_srch`` for the sixteen ``g_engine.u_srch``):
 
 =================================  ================================  ========  ========  =======  =======
 Link                               Signals                           Setup WC  Setup BC  Hold WC  Hold BC
@@ -311,8 +311,8 @@ flops per lane), and of r_i and the magnitudes in the scale entries (96 and
 registers (64 flops), with one more stage in ``tbr_irc_apply``. The shell of
 tbr_llr holds 15,651 cells (``make pnr-shell``).
 
-Measured with ``make pnr UNIT=<unit>`` (small build, slack in ps, run times on
-a shared machine and only a guide):
+Measured with ``make pnr UNIT=<unit>`` (small build, 40% on every port, slack
+in ps, run times on a shared machine and only a guide):
 
 =======================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ============
 Unit or part             Cells   Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
@@ -533,6 +533,11 @@ Not run
 - ``make pnr`` without ``UNIT``, and ``make pnr-parts``, as one target. Each
   unit and part was laid out with its own ``make pnr UNIT=<unit>``.
 - ``make pnr-shell`` on tbr_rot and tbr_srch.
+- ``make synth`` and ``make pnr`` under the port shares of the table. Only
+  the ``make synth-unit`` runs of tbr_cmd, tbr_disp and tbr_egr have used
+  them.
+- ``make pnr-link`` on routed units. ``make pnr-view`` has run on the route
+  of ``tbr_llr_bit`` alone.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as
   whole netlists.
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five

@@ -364,7 +364,7 @@ pnr-link: $(addprefix pnr-view-,$(LINK_UNITS))
 	  $(LINK_TOP)/1_2_yosys.v > $(LINK_DIR)/synth.log 2>&1 || { tail -20 $(LINK_DIR)/synth.log; exit 1; }
 	DROPPED='$(subst $(eval) ,|,$(filter-out $(LINK_UNITS),$(SYN_UNITS)))' perl -0pe \
 	  's/ #\(\n(?:[ \t]*\.\w+\([^()\n]*\),?\n)*[ \t]*\) / /g; \
-	  s/^[ \t]*(?:$$ENV{DROPPED}) \S+ \(\n.*?\n[ \t]*\);\n//gms' \
+	  s/^(?:[ \t]*\(\*[^\n]*\*\)\n)*[ \t]*(?:$$ENV{DROPPED}) \S+\s+\(\n.*?\n[ \t]*\);\n//gms' \
 	  $(LINK_TOP)/1_2_yosys.v > $(LINK_TOP)/1_2_linked.v
 	$(call sta_check,$(LINK_DIR),tbr_top,small,synth,1_2_linked.v,$(LINK_VIEWS) \
 	  TBR_LINKS="$(LINKS_small)" TBR_MACRO_OWNERS=)

@@ -86,6 +86,21 @@ paths between the parts of a unit are timed only by the unit's own synthesis
 in ``make synth``, before placement. The minimum delays (50 ps on inputs,
 -50 ps on outputs) give 50 ps of hold margin both ways on every design.
 
+Measured with ``make synth-unit`` under these shares (large build, slack in
+ps, before placement):
+
+========  ========  ========  =====================================  ======
+Unit      Setup WC  Setup BC  Worst path at WC                       Result
+========  ========  ========  =====================================  ======
+tbr_cmd   -467.0    -295.3    ``i_penable`` to ``o_abort``           fail
+tbr_disp  262.2     481.4     ``i_load_ready`` to ``o_load_valid``   pass
+tbr_egr   301.7     425.7     ``i_m_tready`` to ``o_events``         pass
+========  ========  ========  =====================================  ======
+
+tbr_cmd fails because its ``o_abort`` is still formed from ``i_psel`` and
+``i_penable``, a through path that the table does not list. Its event counters
+keep +462.1 ps and its APB response +738.1 ps at WC.
+
 Port delays are counted from the clock pin of the unit's first flop by name
 (``-reference_pin``), because the neighbouring units sit on the same clock
 tree. After clock tree synthesis that pin carries the propagated latency of

@@ -58,6 +58,8 @@ Sink ready to event counts         40%, sink         20%, tbr_egr      40%, tbr_
 Epoch to search record             25%, tbr_cmd      35%, tbr_disp     40%, tbr_srch
 Epoch to load valid                25%, tbr_cmd      40%, tbr_disp     35%, tbr_srch
 Load ready to load valid           40%, tbr_srch     25%, tbr_disp     35%, tbr_srch
+Epoch to load valid, via engine    25%, tbr_cmd      15%, tbr_srch,    35%, tbr_srch
+                                                     25%, tbr_disp
 Bypass ready to load valid         30%, tbr_llr      35%, tbr_disp     35%, tbr_srch
 Lattice record to lattice ready    30%, tbr_rot      30%, tbr_disp     40%, tbr_rot
 Epoch to lattice ready             25%, tbr_cmd      35%, tbr_disp     40%, tbr_rot
@@ -92,14 +94,9 @@ ps, before placement):
 ========  ========  ========  =====================================  ======
 Unit      Setup WC  Setup BC  Worst path at WC                       Result
 ========  ========  ========  =====================================  ======
-tbr_cmd   -467.0    -295.3    ``i_penable`` to ``o_abort``           fail
 tbr_disp  262.2     481.4     ``i_load_ready`` to ``o_load_valid``   pass
 tbr_egr   301.7     425.7     ``i_m_tready`` to ``o_events``         pass
 ========  ========  ========  =====================================  ======
-
-tbr_cmd fails because its ``o_abort`` is still formed from ``i_psel`` and
-``i_penable``, a through path that the table does not list. Its event counters
-keep +462.1 ps and its APB response +738.1 ps at WC.
 
 Port delays are counted from the clock pin of the unit's first flop by name
 (``-reference_pin``), because the neighbouring units sit on the same clock

@@ -27,6 +27,7 @@ set port_shares {
     o_abort      0.75  "register output to two units"
     o_epoch      0.75  "register output to five units"
     i_events     0.60  "formed from the sink ready in tbr_egr"
+    i_lat_take   0.60  "formed from the lattice ready of tbr_disp"
   }
   tbr_ing {
     i_rst_n      0.25  "after the top's reset tree"
@@ -58,7 +59,7 @@ set port_shares {
   tbr_srch {
     i_rst_n      0.25  "after the top's reset tree"
     i_epoch      0.25  "register output of tbr_cmd"
-    o_load_ready 0.60  "passes through the engine pick of tbr_disp"
+    o_load_ready 0.60  "passes through the engine pick of tbr_disp, leaves 15% to the epoch"
     i_load_valid 0.65  "engine pick of tbr_disp"
     i_search     0.60  "carrier select of tbr_disp"
   }
@@ -107,6 +108,7 @@ set through_paths {
     i_rst_n             o_lat_ready
   }
   tbr_srch {
+    i_epoch             o_load_ready
     i_rst_n             {o_load_ready o_result_valid}
   }
   tbr_llr {

@@ -216,9 +216,9 @@ these figures. The latency of 77 and 75 cycles, one group in 8 cycles on two
 lanes per step, the 64-entry wait buffer, the word widths and the reciprocal
 square root held. Each case was then run on the RTL as a directed test
 (whitening note, Review cases). W1 does not occur, because the RTL counts the
-gap in pipeline advances. W2 to W6 occur as the table says. The fix of W3 is made and its case
-passes. The others stand in the known-issues list, and their fixes are
-proposals that have not been made.
+gap in pipeline advances. W2 to W6 occur as the table says. The fix of W3 is
+made and its case passes. The others stand in the known-issues list, and
+their fixes are proposals that have not been made.
 
 .. list-table::
    :header-rows: 1
@@ -318,3 +318,56 @@ b12 = -23,826,185 + 10,940,744j, b13 = -23,772,991 + 7,335,388j and
 b23 = 4,800,432 + 16,061,429j, in squared LSB. Its eigenvalues run from 20
 to 1.1e8 squared LSB. The RE is y = (-2,818 + 11,790j, -6,504 - 7,820j,
 11,884 - 9,727j, 15,894 + 2,763j), which gives S = 69,200.
+
+Faults found in the released design
+-----------------------------------
+
+These faults were shown on release 1.0 with a concrete case each, after its
+layout. The fix of each has a test or a check that failed before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A pure-noise job of 16 REs on carrier 0 is aborted by eight ``ABORT``
+       writes back to back while its REs are still in the front end, and a
+       job of 8 REs follows. The 3-bit epoch comes round to the value that
+       the old REs carry, so one of them leaves in place of the new job's
+       first beat (cycle 318 in the small build, 475 in the large).
+     - high
+     - An ``ABORT`` write is held with ``PREADY`` low while a record of its
+       carrier still carries the epoch that the write moves to (interface
+       note, Held abort writes). tbr_cmd counts the RE records between the
+       parser and tbr_disp per epoch, and tbr_disp, the engines and tbr_llr
+       report the epochs they hold.
+     - Top-level tests ``abort_repeat`` with 7, 8, 9 and 16 writes and
+       ``abort_storm``, both builds
+   * - E2
+     - The route-stage timing extracted the parasitics but did not read
+       them back, so every layout verdict was timed without wires.
+     - high
+     - ``syn/sta.tcl`` writes the extracted network to SPEF, reads it back
+       and fails a layout with an unannotated driver that reaches a load.
+     - ``unannotated_drivers`` in every route summary of ``make pnr``
+   * - E3
+     - Every unit port took 40% of the period, so a link between two units
+       could use 120% of it, and more along a path through a unit without a
+       register (APB to tbr_cmd's ``o_abort`` to tbr_egr).
+     - high
+     - Port shares that add up to one period on every link and along every
+       chain of such paths, ``o_abort`` from a register, and a check that
+       fails a unit with an unlisted input-to-output path
+       (implementation note, Constraints).
+     - ``make through``, the through check of ``syn/sta.tcl``,
+       ``make pnr-link``
+   * - E4
+     - The timing period was 2,713 ps, 0.33 ps longer than 368.64 MHz.
+     - low
+     - 2,712 ps in every constraint and engine script.
+     - ``syn/constraint.sdc``, ``syn/engine``

@@ -75,9 +75,11 @@ static cplx scaled_update(int64_t p, cplx x, cplx y, int s)
   return r;
 }
 
-static void whiten(const tbr_irc_state *st, const int32_t *x_re, const int32_t *x_im, int stride,
-                   int32_t *out_re, int32_t *out_im)
+/* Returns 1 when a part was clamped to s16 */
+static int whiten(const tbr_irc_state *st, const int32_t *x_re, const int32_t *x_im, int stride,
+                  int32_t *out_re, int32_t *out_im)
 {
+  int clamped = 0;
   int32_t in_re[TBR_MAX_RX], in_im[TBR_MAX_RX];
   for (int k = 0; k < st->rx; k++) {
     in_re[k] = x_re[k * stride];
@@ -92,17 +94,26 @@ static void whiten(const tbr_irc_state *st, const int32_t *x_re, const int32_t *
       sum.re += p.re;
       sum.im += p.im;
     }
-    out_re[i * stride] = (int32_t)sat16(rnd(sum.re, 15));
-    out_im[i * stride] = (int32_t)sat16(rnd(sum.im, 15));
+    int64_t part_re = rnd(sum.re, 15), part_im = rnd(sum.im, 15);
+    clamped |= part_re != sat16(part_re) || part_im != sat16(part_im);
+    out_re[i * stride] = (int32_t)sat16(part_re);
+    out_im[i * stride] = (int32_t)sat16(part_im);
   }
+  return clamped;
 }
 
-/* Every layer column of H, unused ones included */
-static void whiten_channel(const tbr_irc_state *st, const tbr_grp *in, tbr_grp *out)
+/* Every layer column of H is whitened, but only a clamp in the job's own
+ * layers marks the group's REs as saturated. */
+static int whiten_channel(const tbr_irc_state *st, const tbr_grp *in, tbr_grp *out)
 {
-  for (int l = 0; l < TBR_MAX_LAYERS_ANY; l++)
-    whiten(st, &in->h_re[0][l], &in->h_im[0][l], TBR_MAX_LAYERS_ANY, &out->h_re[0][l],
-           &out->h_im[0][l]);
+  int clamped = 0;
+  for (int l = 0; l < TBR_MAX_LAYERS_ANY; l++) {
+    int column = whiten(st, &in->h_re[0][l], &in->h_im[0][l], TBR_MAX_LAYERS_ANY,
+                        &out->h_re[0][l], &out->h_im[0][l]);
+    if (l < in->job.desc.layers)
+      clamped |= column;
+  }
+  return clamped;
 }
 
 /* GROUP */
@@ -218,7 +229,7 @@ int tbr_irc_group(const tbr_build *b, const tbr_grp *in, tbr_grp *out, tbr_irc_s
   int q = t + 26 + e_min - width;
   out->sigma2 = q < 0 ? 0 : q >= 16 ? 0xFFFFFFFFu : (uint32_t)1 << (2 * q);
 
-  whiten_channel(st, in, out);
+  st->h_clamped = whiten_channel(st, in, out);
   return pivot_flag;
 }
 
@@ -227,5 +238,6 @@ void tbr_irc_re(const tbr_irc_state *st, const tbr_re *in, tbr_re *out)
   *out = *in;
   if (!st->active || in->pos.erased)
     return;
-  whiten(st, in->y_re, in->y_im, 1, out->y_re, out->y_im);
+  if (whiten(st, in->y_re, in->y_im, 1, out->y_re, out->y_im) || st->h_clamped)
+    out->pos.sat = 1;
 }

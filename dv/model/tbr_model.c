@@ -144,7 +144,11 @@ void tbr_model_re(tbr_model *m, const tbr_re *re, const tbr_grp *grp)
       rank_first |= lane->qr.rank[k];
   }
 
-  make_tag(m, re, &tag);
+  /* WHITENING */
+  tbr_re white;
+  tbr_irc_re(&lane->irc, re, &white);
+
+  make_tag(m, &white, &tag);
   int slot = tag.slot;
   lane->re_count++;
 
@@ -159,9 +163,7 @@ void tbr_model_re(tbr_model *m, const tbr_re *re, const tbr_grp *grp)
   }
 
   /* ROTATION */
-  tbr_re white;
   tbr_lat_re lat;
-  tbr_irc_re(&lane->irc, re, &white);
   tbr_rot_re(b, &lane->qr, &white, &lat);
 
   /* SEARCH */

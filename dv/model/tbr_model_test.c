@@ -1269,6 +1269,116 @@ static void test_saturation(void)
   tbr_model_free(m);
 }
 
+/* Whitened y and H clamped to s16 mark REs as saturated. The covariance has
+ * d0 = d1 = 2^20 and b01 = 1,038,090 (correlation 0.99), so W has q = 7 and
+ * whitens (-20,000, 20,000) to a y'_1 of about 35,270. */
+#define CLAMP_B01 1038090
+
+static void clamp_group(tbr_grp *g, int layers)
+{
+  memset(g, 0, sizeof(*g));
+  g->job.desc.rx = 2;
+  g->job.desc.layers = layers;
+  g->job.desc.irc = 1;
+  g->cov.diag[0] = g->cov.diag[1] = 1u << 20;
+  g->cov.off_re[0] = CLAMP_B01;
+  for (int r = 0; r < 4; r++)
+    for (int l = 0; l < 4; l++)
+      g->h_re[r][l] = r == l ? 300 : 0;
+}
+
+static int clamp_re(const tbr_grp *g, int y0, int y1, int erased, int32_t *y1_out)
+{
+  tbr_grp white;
+  tbr_irc_state st;
+  tbr_re re, out;
+  memset(&re, 0, sizeof(re));
+  re.job = g->job;
+  re.pos.erased = erased;
+  re.y_re[0] = y0;
+  re.y_re[1] = y1;
+  tbr_irc_group(NULL, g, &white, &st);
+  tbr_irc_re(&st, &re, &out);
+  if (y1_out)
+    *y1_out = out.y_re[1];
+  return out.pos.sat;
+}
+
+static void test_whitened_clamp(void)
+{
+  tbr_grp g, white;
+  tbr_irc_state st;
+  int32_t y1;
+  int sat;
+
+  /* y clamped */
+  clamp_group(&g, 1);
+  int floored = tbr_irc_group(NULL, &g, &white, &st);
+  check(!floored && white.sigma2 == 1u << 14 && !st.h_clamped,
+        "clamp case has q = 7 and no pivot floor (sigma2 %u)", white.sigma2);
+  sat = clamp_re(&g, -20000, 20000, 0, &y1);
+  check(sat && y1 == 32767, "clamped y'_1 marks the RE (%d)", y1);
+  sat = clamp_re(&g, -2000, 2000, 0, &y1);
+  check(!sat && y1 > 3000 && y1 < 4000, "y'_1 of %d is not saturated", y1);
+  check(!clamp_re(&g, -20000, 20000, 1, NULL), "an erased RE is never saturated");
+
+  /* H column clamped */
+  g.h_re[0][0] = -20000;
+  g.h_re[1][0] = 20000;
+  tbr_irc_group(NULL, &g, &white, &st);
+  check(st.h_clamped && white.h_re[1][0] == 32767, "clamped H column 0 marks the group");
+  check(clamp_re(&g, -2000, 2000, 0, NULL), "every RE of a clamped group is saturated");
+  check(!clamp_re(&g, -2000, 2000, 1, NULL), "an erased RE of a clamped group is not saturated");
+
+  /* only the job's layers count */
+  clamp_group(&g, 1);
+  g.h_re[0][1] = -20000;
+  g.h_re[1][1] = 20000;
+  tbr_irc_group(NULL, &g, &white, &st);
+  check(!st.h_clamped && white.h_re[1][1] == 32767 && !clamp_re(&g, -2000, 2000, 0, NULL),
+        "a clamped H column beyond the layers is ignored");
+  g.job.desc.layers = 2;
+  tbr_irc_group(NULL, &g, &white, &st);
+  check(st.h_clamped && clamp_re(&g, -2000, 2000, 0, NULL), "a clamped H column 1 at 2 layers");
+
+  /* irc=0 passes the vector through */
+  clamp_group(&g, 1);
+  g.job.desc.irc = 0;
+  sat = clamp_re(&g, -20000, 20000, 0, &y1);
+  check(!sat && y1 == 20000, "irc=0 never clamps");
+
+  /* through the stream: RE 0 of group 0 and all of group 1 */
+  tbr_model *m = tbr_model_new(1);
+  desc d = {3, 0, 4, 1, 2, 2, 2, 4, 20, 1, 0};
+  push(m, 0, &d);
+  nbeats = 0;
+  build_symbol(0, &d, 0, 1u << 20, 1.0, sent);
+  for (int group = 0; group < 2; group++) {
+    int base = 1 + 5 * group;
+    beats[base + 2].data[0] = beats[base + 2].data[1] = 1u << 20;
+    beats[base + 2].data[4] = CLAMP_B01;
+  }
+  beats[5].data[0] = (uint16_t)-20000;
+  beats[5].data[1] = 20000;
+  beats[6].data[0] = (uint16_t)-20000;
+  beats[6].data[4] = 20000;
+  feed(m, 0, nbeats);
+  drain(m, 0, &out, 0, 2, 3);
+  int sat_mask = 0, rank, cap, beat_pos;
+  for (int i = 0; tbr_model_re_flags(m, 0, i, &sat, &rank, &cap, &beat_pos); i++)
+    sat_mask |= sat << i;
+  int loudest = 0;
+  for (int i = 0; i < out.bytes; i++)
+    if (sat_mask >> (i / 2) & 1 && abs((int8_t)out.llr[i]) > loudest)
+      loudest = abs((int8_t)out.llr[i]);
+  check(out.bytes == 8 && sat_mask == 0xD, "REs 0, 2 and 3 saturated (mask %x)", sat_mask);
+  check(counter(m, TBR_CNT_SAT(0)) == 3 &&
+            (read_reg(m, TBR_IRQ_STATUS) & TBR_IRQ_BIT(0, TBR_IRQ_SAT)),
+        "CNT_SAT %u and cause 2 from whitening", counter(m, TBR_CNT_SAT(0)));
+  check(loudest <= 31, "saturated LLRs attenuated (largest %d)", loudest);
+  tbr_model_free(m);
+}
+
 /* Rank flags, pivot floor and same-cycle clears through the stream */
 static void test_events(void)
 {
@@ -1446,6 +1556,7 @@ int main(void)
   test_saturation();
   test_events();
   test_rank_rule();
+  test_whitened_clamp();
 
   printf("%d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;

@@ -85,6 +85,10 @@ index, the carrier's abort epoch when the job started and the job's
 descriptor. A record whose epoch differs from the carrier's current epoch is
 stale. tbr_disp, the engines, tbr_llr and tbr_egr discard stale records where
 they meet them, so the front end needs no flush on an abort.
+The epoch is 3 bits, and tbr_cmd holds an abort whose new epoch is still
+carried by a record of the carrier, so a stale record never matches again.
+The front end, tbr_disp, the engines and tbr_llr report the epochs they hold
+for this.
 
 Number formats
 --------------

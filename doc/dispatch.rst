@@ -257,8 +257,22 @@ high, the abort flag set and the open symbol in ``TUSER[3:0]``. It then pulses
 beat of them leaves before the abort is done. The other carrier continues
 throughout.
 
-The epoch is 3 bits wide, so a record that has waited through exactly a
-multiple of eight aborts would be taken as current.
+The epoch is 3 bits wide, so it comes round after eight aborts. tbr_cmd
+holds an ``ABORT`` write while the epoch it moves to is still carried by a
+record, so a stale record is never taken as current. For that, tbr_disp
+reports the epochs in its load stage and bypass register on
+``o_held_epochs``, a register of type ``epoch_set_t``. The queues are not
+reported. They push only records that are current in that cycle, and a change
+of ``i_epoch[c]`` empties c's queue in the next cycle. A stale record
+therefore leaves the queue at most two cycles after the abort. Seven more
+aborts of c take at least 14 cycles, because each ``ABORT`` write needs a
+setup and an access cycle.
+
+tbr_egr frees the slots of a beat on the output register only if no abort of
+its carrier came while the beat waited (``out_live_r``), and not by comparing
+epochs. The beat can wait for the sink for any number of aborts, so an epoch
+compare could match again. Every other place in tbr_egr is cleared by
+``i_abort``.
 
 Reset
 -----

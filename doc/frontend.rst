@@ -14,10 +14,11 @@ Transfer timing
 ~~~~~~~~~~~~~~~
 
 tbr_cmd decodes the address in the setup phase and registers the decode.
-Every access except a write to ``PUSH`` with a ``PSTRB`` bit set has
-``PREADY`` high in its first access-phase cycle. Such a write holds
-``PREADY`` low for 12 access-phase cycles and completes in the 13th.
-``PREADY`` and ``PSLVERR`` are low outside the access phase.
+Every access except a write to ``PUSH`` with a ``PSTRB`` bit set and a held
+``ABORT`` write (see Abort) has ``PREADY`` high in its first access-phase
+cycle. A ``PUSH`` write of that kind holds ``PREADY`` low for 12
+access-phase cycles and completes in the 13th. ``PREADY`` and ``PSLVERR``
+are low outside the access phase.
 
 * A read returns the register as it stands in the completing cycle, so it
   does not yet include that cycle's events.
@@ -90,7 +91,7 @@ Abort
 A write of 1 to ``ABORT`` bit c has these effects in the completing cycle
 (cycle t):
 
-* ``o_abort[c]`` is high for cycle t only,
+* ``o_abort[c]`` is high for cycle t only, straight from a register,
 * at the end of cycle t the epoch of c advances by one (modulo 8) and the
   queue of c is emptied,
 * ``ABORT`` bit c reads 1 from cycle t + 1.
@@ -102,6 +103,51 @@ the bit reads 1 for at least one cycle. A second abort of c before then
 restarts the wait, and only reports from its own cycle on count. tbr_ing
 reports in cycle t + 1, because it closes every open item of c at the end of
 cycle t.
+
+The decision to complete an ``ABORT`` write is registered one cycle ahead, in
+the setup phase or in a held access cycle. APB4 keeps the address, data and
+strobes stable from the setup phase on, so ``abort_fire_r`` can drive both
+``PREADY`` and ``o_abort`` of the completing cycle, and no path runs from the
+APB inputs to ``o_abort``. An access phase without a decoded setup (setup in
+reset) is decided in its first cycle and completes in the next, as for every
+other register. If reset starts in the cycle ``abort_fire_r`` is set,
+``o_abort`` is high in that reset cycle, and every unit gives its reset
+priority over it.
+
+Epochs in use
+~~~~~~~~~~~~~
+
+The write is held while its target epoch (``epoch_r[c] + 1``) is still carried
+by a record of carrier c, so an epoch never comes round while a record of it
+is left. tbr_cmd ORs these sets, each of type ``epoch_set_t`` (one bit per
+carrier and epoch value) and each a register:
+
+=====================  ================================================================
+Source                 Records covered
+=====================  ================================================================
+``tbr_cmd_flight``     RE records from tbr_ing's staged beat to tbr_disp's input
+                       handshake, counted per carrier and epoch
+tbr_disp               Load stage and erased-RE bypass register
+tbr_srch (each)        Pending job, busy contexts and result buffer entries
+tbr_llr                Pipeline stages and both entries of the output FIFO
+=====================  ================================================================
+
+The count rises by ``i_rec_count`` (zero to two records a cycle, from the
+staged-beat register in front of tbr_ing's RE buffer) and falls by one at
+every ``i_lat_take`` (``lat_valid && lat_ready`` at tbr_disp), stale or not.
+tbr_irc and tbr_rot pass every RE record on exactly once, erased ones
+included, so the count is exact. It can reach 353 per carrier and epoch
+(10 in tbr_ing, 74 in tbr_irc, 269 in tbr_rot) and is 9 bits wide. Assertions
+check that it never wraps and that no record is taken uncounted.
+
+Each set is registered from what its unit holds, so it shows the records of
+the previous cycle, and a record that moves from one unit to the next at a
+clock edge is still shown by the unit it left. The decision registered in
+cycle d thus sees every record of cycle d - 1. That is enough, because a
+record is only ever made with the current epoch, and the target epoch is not
+current in cycles d - 1 to d + 1. The queues of tbr_disp need no report,
+because they take only current records and are emptied in the cycle after an
+abort.
 
 Counters and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -248,6 +294,10 @@ changes:
 
 ``o_abort_done[c]`` pulses in cycle t + 1. Records of c issued before the
 abort carry the old epoch and are discarded downstream.
+
+The RE buffer is not emptied by an abort. The staged-beat register in front
+of it drives ``o_rec_count``, ``o_rec_carrier`` and ``o_rec_epoch``, so every
+record that enters the buffer is counted by tbr_cmd from that register on.
 
 Rate
 ~~~~

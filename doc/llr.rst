@@ -33,6 +33,7 @@ Port                   Dir  Type                          Description
 ``o_llr_valid``        out  logic                         An LLR record is offered
 ``i_llr_ready``        in   logic                         tbr_egr takes the record
 ``o_llr``              out  ``llr_rec_t``                 LLRs of one RE in output order
+``o_held_epochs``      out  ``epoch_set_t``               Epochs held in the previous cycle
 =====================  ===  ============================  ==========================================
 
 Input and refund
@@ -81,6 +82,12 @@ the same reset.
 A record is stale when its ``tag.epoch`` differs from ``i_epoch`` of its
 ``tag.carrier``, or when ``tag.carrier`` is not built. A stale record is taken
 and dropped. It produces neither an LLR record nor a refund.
+
+``o_held_epochs`` is a register that marks the carrier and epoch of every
+record in the pipeline and in the output FIFO in the previous cycle. The
+FIFO shows only its head, so the unit keeps the tag of the last record pushed
+for the second entry. tbr_cmd uses the set to hold an abort that would bring
+one of these epochs round again.
 
 Every record that is not stale produces exactly one ``llr_rec_t`` and one
 refund. The refund is pulsed in the cycle after the record is taken. It

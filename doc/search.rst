@@ -400,6 +400,8 @@ Port                  Dir   Description
 ``o_result_valid``    out   The oldest entry of the result buffer is complete
 ``i_result_ready``    in    ``tbr_llr`` takes the result
 ``o_result``          out   The result (``result_t``)
+``o_held_epochs``     out   Epochs of the pending job, busy contexts and result buffer
+                            entries in the previous cycle (``epoch_set_t``)
 ====================  ====  =========================================================
 
 A loaded job waits in the one pending register and starts at stage 1 in the
@@ -428,6 +430,10 @@ A job whose epoch differs from ``i_epoch`` of its carrier is stale. A stale
 pending job is dropped, and a stale thread stops in its next stage 4 with no
 result. A result already in the buffer still leaves, and ``tbr_llr`` discards
 it.
+
+``o_held_epochs`` is registered. It marks carrier and epoch of every job the
+engine held in the previous cycle, so tbr_cmd can hold an abort that would
+bring that epoch round again.
 
 A result is valid 4 ``used`` + 4 cycles after its job was loaded, when the
 idle context reaches stage 1 in the next cycle. Waiting for an idle context

@@ -334,6 +334,14 @@ long run is marked as such.
        clear, and with only unbuilt-carrier bits set abort nothing. Writes
        with ``PSTRB`` 0001 then abort carrier 0, and carrier 1 alone
      - collision
+   * - ``abort_repeat``
+     - both, with ``+ABORTS=7``, ``8``, ``9`` and ``16``
+     - Carrier 0's job of 16 pure-noise REs at cap 64 is aborted by that
+       many back-to-back ``ABORT`` writes while its searches run, and a job
+       of 8 REs follows. After the first abort no beat of the aborted job may
+       leave, except one presented as it completes, and the new job's packet
+       must follow
+     - collision
    * - ``reset_mid``
      - both
      - A reset with a push and a packet in flight, and an idle one with a
@@ -401,6 +409,14 @@ long run is marked as such.
      - irc=0 and irc=1 alternating by symbol, in opposite phase on the two
        carriers, with an interferer 20 dB above the noise
      - whitening, shadow configuration
+   * - ``irc_clamp``
+     - both
+     - The W3 covariance of the whitening review on two antennas. One group
+       has an RE y = (-20,000, 20,000), real, and the other group has that
+       vector as H column 0, so these REs clip in the whitening alone. The
+       model must mark exactly them, ``CNT_SAT`` must count them, cause 2
+       must set and their LLRs must leave attenuated
+     - saturation, whitening review
    * - ``hol_drain``
      - large
      - Sink held off for 1,500 cycles, then at least 51 REs in 64 cycles

@@ -77,6 +77,9 @@ static struct {
   int zero_pivot;    /* covariance row and column cleared, antenna + 1, 0 for none */
   int noise_from;    /* RE index in the packet from which REs are pure noise, 0 for none */
   int junk;          /* random bits and full-scale samples in every ignored field */
+  double channel_lsb; /* channel parts drawn with this deviation in LSB, 0 for STIM_AMP */
+  double noise_lsb;   /* pure-noise sample parts drawn with this deviation in LSB, 0 for none */
+  double sigma2;      /* header noise variance in squared LSB, 0 to take it from snr_db */
 } opt;
 
 static int packet_re; /* RE index within the packet being built */
@@ -166,6 +169,12 @@ static void make_group(stim_group *g, int layers, int rx, int rank2) {
     for (int r = 0; r < rx; r++)
       for (int l = 0; l < layers; l++) rng_cn(&g->h_re[r][l], &g->h_im[r][l]);
   }
+  if (opt.channel_lsb > 0.0)
+    for (int r = 0; r < rx; r++)
+      for (int l = 0; l < layers; l++) {
+        g->h_re[r][l] *= M_SQRT2 * opt.channel_lsb / STIM_AMP;
+        g->h_im[r][l] *= M_SQRT2 * opt.channel_lsb / STIM_AMP;
+      }
   g->n0 = opt.boundary ? 0.0 : pow(10.0, -opt.snr_db / 10.0);
   g->g_power = opt.inr_db > -100.0 ? g->n0 * pow(10.0, opt.inr_db / 10.0) : opt.interferer;
   if (g->g_power > 0.0)
@@ -255,7 +264,10 @@ static void make_re(const stim_group *g, int layers, int rx, int qam, int irc, u
   for (int r = 0; r < STIM_RX; r++) {
     double y_re = 0.0, y_im = 0.0;
     if (r < rx) {
-      if (noise_only) {
+      if (noise_only && opt.noise_lsb > 0.0) {
+        y_re = rng_gauss() * opt.noise_lsb / STIM_AMP;
+        y_im = rng_gauss() * opt.noise_lsb / STIM_AMP;
+      } else if (noise_only) {
         rng_cn(&y_re, &y_im);
         y_re *= sqrt(layers);
         y_im *= sqrt(layers);
@@ -282,6 +294,7 @@ static void header_beat(int carrier, int symbol) {
   uint32_t words[8] = {0};
   double n0 = pow(10.0, -opt.snr_db / 10.0);
   double sigma2 = (opt.sigma2_zero || opt.boundary) ? 0.0 : STIM_AMP * STIM_AMP * n0;
+  if (opt.sigma2 > 0.0) sigma2 = opt.sigma2;
   int group_index = 0;
   words[0] = (uint32_t)(carrier & 1) | ((uint32_t)(symbol & 15) << 4) | ((uint32_t)(opt.exponent & 15) << 8);
   words[1] = sigma2 > 4294967295.0 ? 0xFFFFFFFFu : (uint32_t)floor(sigma2 + 0.5);
@@ -366,6 +379,54 @@ int tb_stim_packet(int carrier, int symbol, int num_re, int layers, int rx, int 
   return (int)(queue_tail - queue_head - before);
 }
 
+/* WHITENED SAMPLES THAT CLIP
+ * Two irc=1 groups of one layer on two antennas. The covariance d0 = d1 = 2^20,
+ * b01 = 1,038,090 (correlation 0.99) whitens (-20,000, 20,000) to a second
+ * part of about 35,270, which tbr_irc clamps. The first group carries that
+ * vector as its first RE and the second group as H column 0, so REs 0 and
+ * group to 2 group - 1 are saturated after whitening and none at the input. */
+#define CLAMP_D 1048576u
+#define CLAMP_B01 1038090u
+#define CLAMP_Y 20000
+
+int tb_stim_clamp_packet(int carrier, int symbol, int qam, int group) {
+  long before = queue_tail - queue_head;
+  int beats_per_group = (group + 1) / 2;
+
+  packet_re = 0;
+  packet_irc = 1;
+  header_beat(carrier, symbol);
+  for (int gi = 0; gi < 2; gi++) {
+    stim_group g;
+    uint32_t words[16] = {0};
+    make_group(&g, 1, 2, 0);
+    if (gi == 1) {
+      g.h_re[0][0] = -CLAMP_Y / STIM_AMP;
+      g.h_re[1][0] = CLAMP_Y / STIM_AMP;
+      g.h_im[0][0] = g.h_im[1][0] = 0.0;
+    }
+    channel_beats(&g, 1, 2, gi, carrier);
+
+    words[0] = words[1] = CLAMP_D;
+    words[4] = CLAMP_B01;
+    emit(words, 0, 2, gi, carrier, 0);
+    emit(words + 8, 0, 2, gi, carrier, 0);
+
+    for (int k = 0; k < beats_per_group; k++) {
+      uint32_t re_words[8] = {0};
+      int res = 2 * k + 1 < group ? 2 : 1;
+      make_re(&g, 1, 2, qam, 1, re_words);
+      if (res == 2) make_re(&g, 1, 2, qam, 1, re_words + 4);
+      if (gi == 0 && k == 0) {
+        re_words[0] = pack_iq(-CLAMP_Y, 0);
+        re_words[1] = pack_iq(CLAMP_Y, 0);
+      }
+      emit(re_words, gi == 1 && k == beats_per_group - 1, 3, gi, carrier, res);
+    }
+  }
+  return (int)(queue_tail - queue_head - before);
+}
+
 /* RE beats with no header, the last one with TLAST if asked */
 int tb_stim_junk(int carrier, int beats, int tlast) {
   for (int k = 0; k < beats; k++) {
@@ -406,6 +467,9 @@ void tb_stim_option(const char *name, double value) {
   else if (!strcmp(name, "noise_from")) opt.noise_from = (int)value;
   else if (!strcmp(name, "junk")) opt.junk = value != 0.0;
   else if (!strcmp(name, "low_rank")) opt.low_rank = (int)value;
+  else if (!strcmp(name, "channel_lsb")) opt.channel_lsb = value;
+  else if (!strcmp(name, "noise_lsb")) opt.noise_lsb = value;
+  else if (!strcmp(name, "sigma2")) opt.sigma2 = value;
   else abort();
 }
 

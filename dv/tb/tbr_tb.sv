@@ -69,6 +69,12 @@ module tbr_tb;
     input int symbol,
     input int tlast
   );
+  import "DPI-C" function int tb_stim_clamp_packet(
+    input int carrier,
+    input int symbol,
+    input int qam,
+    input int group
+  );
   import "DPI-C" function int tb_stim_random(input int range);
   import "DPI-C" function int tb_timing_random(input int range);
   import "DPI-C" function void tb_timing_seed(input longint seed);
@@ -219,6 +225,9 @@ module tbr_tb;
   longint apb_done_count = 0;
   int reset_request = 8;
   bit apb_no_wait = 1'b0;  // only a PUSH write with a strobe may hold PREADY low
+  int abort_count[CARRIERS];  // ABORT writes that aborted carrier c since reset
+  int abort_hold_max;  // longest wait of a held ABORT write since reset
+  bit abort_hold_ok;  // the access on the bus may be held, for a_pready_bound
 
   // Source
   int src_rate = 100;  // percent of cycles a ready beat is offered
@@ -507,6 +516,22 @@ module tbr_tb;
     return 1'b0;
   endfunction
 
+  // Carriers that the ABORT write on the bus aborts
+  function automatic int abort_targets();
+    int targets = 0;
+    if (!pwrite || !pstrb[0] || int'(paddr) != tb_reg_addr("ABORT", 0)) return 0;
+    for (int c = 0; c < CARRIERS; c++) if (pwdata[c]) targets |= 1 << c;
+    return targets;
+  endfunction
+
+  // From the eighth abort of a carrier since reset on, an ABORT write that
+  // aborts it may hold PREADY low for any number of cycles
+  function automatic bit abort_may_hold();
+    int targets = abort_targets();
+    for (int c = 0; c < CARRIERS; c++) if (targets[c] && abort_count[c] >= 7) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // MONITOR, MODEL CALLS AND DRIVERS
   always @(posedge clk) begin
     bit apb_done, apb_abort, s_accept, m_accept;
@@ -546,6 +571,9 @@ module tbr_tb;
       closeout_timing = 1'b0;
       foreach (closeout_erased[c]) closeout_erased[c] = 0;
       apb_wait = 0;
+      foreach (abort_count[c]) abort_count[c] = 0;
+      abort_hold_max = 0;
+      abort_hold_ok = 1'b0;
       tbr_dpi_model_clock(model);
       // The source offers a beat in the first cycle after reset
       if (releasing && !src_have && src_enable && tb_src_pending() > 0) src_take();
@@ -564,9 +592,15 @@ module tbr_tb;
       // APB protocol
       if (psel && penable && !pready) begin
         apb_wait++;
-        if (apb_wait > PREADY_WAIT_MAX) error($sformatf("PREADY low for %0d cycles", apb_wait));
-        if (apb_no_wait && !(pwrite && pstrb != 0 && is_push_addr(int'(paddr))))
-          error($sformatf("%s %03x held PREADY low", pwrite ? "write" : "read", paddr));
+        if (abort_may_hold()) begin
+          if (apb_wait > abort_hold_max) abort_hold_max = apb_wait;
+        end else begin
+          if (apb_wait > PREADY_WAIT_MAX) error($sformatf("PREADY low for %0d cycles", apb_wait));
+          if (abort_targets() != 0)
+            error($sformatf("ABORT write of %0x held PREADY low before the eighth abort", pwdata));
+          if (apb_no_wait && !(pwrite && pstrb != 0 && is_push_addr(int'(paddr))))
+            error($sformatf("%s %03x held PREADY low", pwrite ? "write" : "read", paddr));
+        end
       end else apb_wait = 0;
 
       // Output stream
@@ -596,7 +630,11 @@ module tbr_tb;
         slverr = tbr_dpi_model_apb_write(model, int'(paddr), int'(pwdata), int'(pstrb));
         if (slverr != int'(pslverr))
           error($sformatf("ABORT write PSLVERR %0d, model %0d", pslverr, slverr));
-        for (int c = 0; c < CARRIERS; c++) if (pwdata[c] && pstrb[0]) aborted[c] = 1'b1;
+        for (int c = 0; c < CARRIERS; c++)
+          if (pwdata[c] && pstrb[0]) begin
+            aborted[c] = 1'b1;
+            abort_count[c]++;
+          end
         for (int c = 0; c < CARRIERS; c++) begin
           abort_offered[c] = m_tvalid && int'(m_tid) == c;
           abort_offered_beat[c].data = m_tdata;
@@ -667,6 +705,7 @@ module tbr_tb;
       end
       tbr_dpi_model_clock(model);
       pop_model();
+      abort_hold_ok = abort_may_hold();
 
       // Source, next cycle
       if (src_measure && !s_tready) src_ready_low_cycles++;
@@ -1208,8 +1247,8 @@ module tbr_tb;
   ))
   else error("a_out_stable: output beat changed under backpressure");
   a_pready_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |->
-                   ##[1:PREADY_WAIT_MAX] pready)
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready &&
+                   !abort_hold_ok |-> ##[1:PREADY_WAIT_MAX] pready)
   else error("a_pready_bound: PREADY low too long");
 
 endmodule

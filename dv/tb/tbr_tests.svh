@@ -2965,6 +2965,193 @@ function automatic int plusarg_int(string name, int fallback);
   return value;
 endfunction
 
+// WHITENED SAMPLES THAT CLIP
+// Review case W3 on every carrier. RE 0 of the first group and every RE of the
+// second group clip in the whitening and nowhere else, so they must be counted
+// in CNT_SAT, set cause 2 and leave attenuated. The model must mark exactly
+// these REs, so the test cannot pass where the rule is missing from both.
+localparam int CLAMP_GROUP = 4;
+
+task automatic test_irc_clamp();
+  int value, sat, rank, cap, pos;
+  int cause_mask = 0;
+  int bytes_per_re;
+  desc_s d = make_desc(5, 2 * CLAMP_GROUP, 1, 2, 4, CLAMP_GROUP);
+  d.irc = 1;
+  d.llr_shift = 0;
+  bytes_per_re = d.layers * d.qam;
+  record_beats = 1'b1;
+  tb_stim_option("snr_db", 25.0);
+  for (int c = 0; c < CARRIERS; c++) begin
+    push_ok(c, d);
+    void'(tb_stim_clamp_packet(c, d.symbol, d.qam, d.group));
+    cause_mask |= tb_reg_irq_bit(c, 2);
+  end
+  drain();
+
+  for (int c = 0; c < CARRIERS; c++) begin
+    int byte_index = 0;
+    int loudest[] = new[d.num_re];
+    for (int i = 0; i < d.num_re; i++) begin
+      bit want = i == 0 || i >= CLAMP_GROUP;
+      if (tbr_dpi_model_re_flags(model, c, i, sat, rank, cap, pos) == 0)
+        error($sformatf("carrier %0d: the model gave no RE %0d", c, i));
+      else if (sat != int'(want))
+        error($sformatf("carrier %0d RE %0d: model saturation %0d, expected %0d", c, i, sat, want));
+    end
+    apb_read_mask(tb_reg_addr("CNT_SAT", c), -1, value);
+    if (value != 1 + CLAMP_GROUP)
+      error($sformatf("carrier %0d CNT_SAT %0d, expected %0d", c, value, 1 + CLAMP_GROUP));
+
+    // Attenuated bytes of the saturated REs as they left
+    foreach (recorded[c][k])
+      for (int b = 0; b < 32; b++)
+        if (recorded[c][k].keep[b]) begin
+          int re = byte_index / bytes_per_re;
+          int llr = int'($signed(recorded[c][k].data[8*b+:8]));
+          if (re < d.num_re && (llr < 0 ? -llr : llr) > loudest[re])
+            loudest[re] = llr < 0 ? -llr : llr;
+          byte_index++;
+        end
+    foreach (loudest[re])
+      if ((re == 0 || re >= CLAMP_GROUP) && loudest[re] > 31)
+        error($sformatf("carrier %0d RE %0d left with an LLR of magnitude %0d, above 31", c, re,
+                        loudest[re]));
+    if (byte_index != packet_bytes_of(d))
+      error($sformatf("carrier %0d: %0d LLR bytes left, %0d expected", c, byte_index,
+                      packet_bytes_of(d)));
+  end
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), cause_mask, value);
+  if ((value & cause_mask) != cause_mask)
+    error($sformatf("saturation causes %08x, expected %08x", value & cause_mask, cause_mask));
+endtask
+
+// ABORTS THAT BRING THE EPOCH BACK
+// Carrier 0 takes a job of 16 pure-noise REs at cap 64, so its searches run
+// long, and ABORT is written count times back to back while they run. A job
+// of 8 REs follows. Cycles are counted from the first rising edge after reset,
+// which is cycle 0. After the first ABORT write completes, no beat of the
+// first job may leave except one presented in that cycle, whatever the count.
+longint repeat_first_abort;  // cycle of the first ABORT completion, -1 before it
+bit repeat_offered;  // a beat of symbol 0 was presented at the first abort
+int repeat_early;  // beats of symbol 0 up to the first abort
+int repeat_late;  // beats of symbol 0 after it
+bit [22:0] repeat_late_user;
+bit [31:0] repeat_late_keep;
+longint repeat_late_cycle;
+
+function automatic void repeat_sample();
+  longint now = ($time + 5) / 10;  // the monitor's cycle count at this edge
+  if (m_tvalid && m_tready && m_tid == 0 && !m_tuser[22] && m_tuser[3:0] == 0) begin
+    if (repeat_first_abort < 0) repeat_early++;
+    else if (repeat_offered) repeat_offered = 1'b0;
+    else begin
+      if (repeat_late == 0) begin
+        repeat_late_user  = m_tuser;
+        repeat_late_keep  = m_tkeep;
+        repeat_late_cycle = now;
+      end
+      repeat_late++;
+    end
+  end
+  if (repeat_first_abort < 0 && psel && penable && pready && pwrite &&
+      int'(paddr) == tb_reg_addr("ABORT", 0)) begin
+    repeat_first_abort = now;
+    repeat_offered = m_tvalid && !m_tready && m_tid == 0 && !m_tuser[22] && m_tuser[3:0] == 0;
+  end
+endfunction
+
+always @(posedge clk) if (rst_n && test_name == "abort_repeat") repeat_sample();
+
+// Returns just after edge zero + when, the cycle of the report
+task automatic at_cycle(input longint zero, input longint when);
+  if (cycle > zero + when)
+    error($sformatf("schedule: cycle %0d already passed", when));
+  while (cycle < zero + when) tick();
+endtask
+
+// Staging writes and a PUSH that completes in cycle done when it waits the
+// front-end note's 12 cycles. The source is let go as PREADY rises, so the
+// header is accepted in the cycle after the PUSH completes whatever the wait.
+localparam int PUSH_WAIT = 12;
+
+task automatic repeat_push(input longint zero, input longint done, input desc_s d);
+  int status;
+  at_cycle(zero, done - longint'(PUSH_WAIT) - 8);
+  apb_write(tb_reg_addr("DESC0", 0), tb_reg_desc0(d.symbol, d.first_sc, d.num_re));
+  apb_write(tb_reg_addr("DESC1", 0), tb_reg_desc1(
+            d.layers, d.rx, d.qam, d.group, d.list, d.llr_shift, d.irc));
+  apb_write(tb_reg_addr("DESC2", 0), tb_reg_desc2(d.cap));
+  fork
+    apb_write(tb_reg_addr("PUSH", 0), 1);
+    begin
+      do tick(); while (!(psel && penable && pready));
+      src_enable = 1'b1;
+    end
+  join
+  $display("symbol %0d pushed in cycle %0d", d.symbol, cycle - zero);
+  apb_read(tb_reg_addr("PUSH_STATUS", 0), status);
+  if (status != 0) error($sformatf("push of symbol %0d rejected with code %0d", d.symbol, status));
+endtask
+
+task automatic test_abort_repeat(input int count);
+  longint zero = cycle + 1;
+  longint last_abort;
+  longint tlast_cycle = -1;
+  int value;
+  desc_s first = make_desc(0, 16, 1, 2, MAX_QAM_BITS, 4);
+  desc_s second;
+  first.list = LEAF_MAX;
+  first.cap = 64;
+  first.llr_shift = 0;
+  second = first;
+  second.symbol = 1;
+  second.num_re = 8;
+  second.cap = 10;
+  tb_stim_option("channel_lsb", 300.0);
+  tb_stim_option("noise_only", 1.0);
+  tb_stim_option("noise_lsb", 3000.0);
+  tb_stim_option("sigma2", 18.0e6);
+  repeat_first_abort = -1;
+  repeat_offered = 1'b0;
+  repeat_early = 0;
+  repeat_late = 0;
+
+  // Symbol 0, pushed in cycle 25
+  src_enable = 1'b0;
+  send(0, first);
+  repeat_push(zero, 25, first);
+  while (src_have || tb_src_pending() > 0 || s_tvalid) begin
+    if (s_tvalid && s_tready && s_tlast) tlast_cycle = cycle + 1;
+    tick();
+  end
+  $display("symbol 0 TLAST accepted in cycle %0d", tlast_cycle - zero);
+
+  // ABORT writes back to back, the first completing in cycle 71
+  at_cycle(zero, 69);
+  for (int k = 0; k < count; k++) apb_write(tb_reg_addr("ABORT", 0), 1, 4'h1);
+  last_abort = cycle - zero;
+  $display("%0d ABORT writes completed in cycles %0d to %0d, the longest held %0d cycles", count,
+           repeat_first_abort - zero, last_abort, abort_hold_max);
+
+  // Symbol 1, pushed 21 cycles after the last abort
+  src_enable = 1'b0;
+  send(0, second);
+  repeat_push(zero, last_abort + 21, second);
+  drain();
+
+  value = 1;
+  abort_wait(1, "", value);
+  $display("beats of symbol 0: %0d up to the first abort, %0d after it", repeat_early,
+           repeat_late);
+  if (repeat_late > 0)
+    error($sformatf(
+          "%0d beats of the aborted symbol 0 left after the aborts, the first in cycle %0d: TKEEP %08x symbol %0d subcarrier %0d byte %0d abort flag %0d",
+          repeat_late, repeat_late_cycle - zero, repeat_late_keep, repeat_late_user[3:0],
+          repeat_late_user[15:4], repeat_late_user[21:16], repeat_late_user[22]));
+  check_last_sizes(0, '{packet_bytes_of(second)});
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -3028,6 +3215,8 @@ task automatic run_test(input string name);
     "cnt_strobe": test_cnt_strobe();
     "queue_full_pop": test_queue_full_pop();
     "abort_framing": test_abort_framing();
+    "irc_clamp": test_irc_clamp();
+    "abort_repeat": test_abort_repeat(plusarg_int("ABORTS", 8));
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -340,7 +340,7 @@ long run is marked as such.
        many back-to-back ``ABORT`` writes while its searches run, and a job
        of 8 REs follows. After the first abort no beat of the aborted job may
        leave, except one presented as it completes, and the new job's packet
-       must follow
+       must follow. The runs with 8 and 16 writes are known issues
      - collision
    * - ``reset_mid``
      - both

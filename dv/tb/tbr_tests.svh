@@ -3063,7 +3063,7 @@ endfunction
 
 always @(posedge clk) if (rst_n && test_name == "abort_repeat") repeat_sample();
 
-// Returns just after edge zero + when, the cycle of the report
+// Returns just after the edge of cycle when, counted from edge zero
 task automatic at_cycle(input longint zero, input longint when);
   if (cycle > zero + when)
     error($sformatf("schedule: cycle %0d already passed", when));

@@ -340,8 +340,8 @@ long run is marked as such.
        many back-to-back ``ABORT`` writes while its searches run, and a job
        of 8 REs follows. After the first abort no beat of the aborted job may
        leave, except one presented as it completes, and the new job's packet
-       must follow. The runs with 8 and 16 writes are known issues
-     - collision
+       must follow. From the eighth write on, ``PREADY`` may stay low
+     - collision, E1
    * - ``reset_mid``
      - both
      - A reset with a push and a packet in flight, and an idle one with a

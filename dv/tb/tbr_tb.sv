@@ -297,6 +297,7 @@ module tbr_tb;
   int cut_beats[CARRIERS];
   bit abort_offered[CARRIERS];  // carrier's beat on the bus as ABORT was written
   beat_s abort_offered_beat[CARRIERS];
+  bit abort_exact = 1'b0;  // an ABORT cuts every owed beat but the one held on the bus
   bit re_count_check = 1'b1;  // cleared by tests that clear counters
 
   // tbr_llr figures, kept by tbr_llr_watch
@@ -366,6 +367,23 @@ module tbr_tb;
       if (marker) break;
       cut_beats[c]++;
     end
+  endfunction
+
+  // Cuts the beats that carrier c owes as its ABORT write completes, ahead of
+  // the marker that the model queues at the end of the cycle. A beat held on
+  // the bus keeps its place, and earlier markers stay, so that at most one
+  // abort beat closes the packet.
+  function automatic void cut_owed(int c, bit held);
+    beat_s kept[$];
+    bit keep_next = held;
+    foreach (expected[c][k]) begin
+      if (expected[c][k].marker) kept.push_back(expected[c][k]);
+      else if (keep_next) begin
+        kept.push_back(expected[c][k]);
+        keep_next = 1'b0;
+      end else cut_beats[c]++;
+    end
+    expected[c] = kept;
   endfunction
 
   function automatic bit has_marker(int c);
@@ -624,6 +642,10 @@ module tbr_tb;
         check_out_beat(b, int'(m_tid));
       end
 
+      if (trace && apb_done)
+        $display("%0d apb %s %03x %08x strb %04b", cycle, pwrite ? "write" : "read", paddr,
+                 pwrite ? pwdata : prdata, pstrb);
+
       // Model calls in the order of the specification
       if (apb_abort) begin
         pop_model();
@@ -635,6 +657,9 @@ module tbr_tb;
             aborted[c] = 1'b1;
             abort_count[c]++;
           end
+        if (abort_exact)
+          for (int c = 0; c < CARRIERS; c++)
+          if (pwdata[c] && pstrb[0]) cut_owed(c, m_tvalid && !m_tready && int'(m_tid) == c);
         for (int c = 0; c < CARRIERS; c++) begin
           abort_offered[c] = m_tvalid && int'(m_tid) == c;
           abort_offered_beat[c].data = m_tdata;

@@ -3152,6 +3152,559 @@ task automatic test_abort_repeat(input int count);
   check_last_sizes(0, '{packet_bytes_of(second)});
 endtask
 
+// ABORT STORMS UNDER TRAFFIC
+// Both carriers run random jobs under random sink stalls while bursts of 1 to
+// 20 ABORT writes hit one carrier or both. The writes come back to back or
+// apart, with pushes of new jobs between them, beside a PUSH, while a held
+// sink stalls the input, or timed to meet a header beat. Every ABORT cuts the
+// beats its carriers owe except one held on the bus (abort_exact), so a record
+// of an aborted job that leaves later fails the scoreboard. The plan is drawn
+// ahead from the seed and each packet from its own seed. In the large build
+// the second pass runs the plan of the first without its ABORT writes, and
+// carrier 1, which the first pass never aborts, must match it beat for beat.
+// The third pass aborts either carrier or both.
+localparam int STORM_JOB = 0;
+localparam int STORM_ABORT = 1;
+localparam int STORM_GAP = 2;
+localparam int STORM_SINK = 3;
+localparam int STORM_HOLD = 4;
+localparam int STORM_RELEASE = 5;
+localparam int STORM_SETTLE = 6;
+localparam int STORM_STALL = 7;
+
+// Burst styles beside plain spacing (0)
+localparam int STORM_HELD = 1;
+localparam int STORM_HEADER = 2;
+localparam int STORM_PUSH = 3;
+
+localparam int PUSH_ALONE = 0;
+localparam int PUSH_BEFORE = 1;  // the ABORT write follows the PUSH write
+localparam int PUSH_AFTER = 2;  // the ABORT write comes between staging and PUSH
+
+localparam int STORM_NO_AIM = -100;
+localparam int STORM_LONG_BURST = 8;  // writes that bring a 3-bit abort count round
+localparam int STORM_ROOM_HOLD = 1000;  // cycles waiting for queue room before a held sink is let go
+
+typedef struct {
+  int kind;
+  int carrier;  // job carrier, or the ABORT and HOLD carrier mask
+  int value;  // gap cycles, sink rate, or header offset of an ABORT
+  int period;  // sink stretch period
+  int place;  // PUSH placement
+  int index;  // write within its burst
+  int length;  // writes of the burst
+  desc_s d;
+  int seed;
+  real snr;
+  bit noise;
+} storm_step_s;
+
+storm_step_s storm_steps[$];
+longint storm_starts[$];  // stimulus index of each unsent header
+int storm_start_carrier[$];
+int storm_sent[CARRIERS];
+int storm_sizes[CARRIERS][$];  // packet bytes of every job sent
+bit storm_hit[CARRIERS];  // aborted since the last settle
+bit storm_ever[CARRIERS];  // aborted in this run
+int storm_symbol[CARRIERS];
+int storm_jobs;
+int storm_seed;
+
+// Figures of a run
+int storm_writes, storm_bursts, storm_longest, storm_owed, storm_owed_runs;
+int storm_input_low, storm_held, storm_held_other, storm_beside_push;
+int storm_aims, storm_aim_hits, storm_aim_near, storm_aim_target;
+
+function automatic void storm_figures_clear();
+  storm_writes = 0;
+  storm_bursts = 0;
+  storm_longest = 0;
+  storm_owed = 0;
+  storm_owed_runs = 0;
+  storm_input_low = 0;
+  storm_held = 0;
+  storm_held_other = 0;
+  storm_beside_push = 0;
+  storm_aims = 0;
+  storm_aim_hits = 0;
+  storm_aim_near = 0;
+  storm_aim_target = 0;
+endfunction
+
+function automatic void storm_job(input int c, input int place, input int max_re = 48);
+  storm_step_s step = '{default: 0};
+  step.kind = STORM_JOB;
+  step.carrier = c;
+  step.place = place;
+  step.d = random_desc(storm_symbol[c], max_re);
+  if (tb_stim_random(2) == 0) step.d.cap = MAX_CAP;
+  step.seed = storm_seed * 4096 + storm_jobs;
+  step.snr = real'(tb_stim_random(45));
+  step.noise = tb_stim_random(3) == 0;
+  storm_symbol[c] = (storm_symbol[c] + 1) % 14;
+  storm_jobs++;
+  storm_steps.push_back(step);
+endfunction
+
+function automatic void storm_simple(input int kind, input int carrier, input int value,
+                                    input int period = 0);
+  storm_step_s step = '{default: 0};
+  step.kind = kind;
+  step.carrier = carrier;
+  step.value = value;
+  step.period = period;
+  storm_steps.push_back(step);
+endfunction
+
+// Draws the whole plan before any packet, because each packet reseeds the
+// stimulus generator
+function automatic void storm_plan(input int seed, input int bursts, input bit either);
+  int rates[4] = '{40, 70, 90, 100};
+  int offsets[4] = '{-1, 0, 0, 1};  // header acceptance from the ABORT completion
+  int first_style;
+  storm_steps.delete();
+  storm_jobs = 0;
+  storm_seed = seed;
+  tb_stim_seed(64'(seed));
+  for (int c = 0; c < CARRIERS; c++) storm_symbol[c] = tb_stim_random(14);
+  for (int c = 0; c < CARRIERS; c++) repeat (2) storm_job(c, PUSH_ALONE);
+  first_style = tb_stim_random(4);
+
+  for (int b = 0; b < bursts; b++) begin
+    int targets = either ? 1 + tb_stim_random((1 << CARRIERS) - 1) : 1;
+    int length = 1 + tb_stim_random(20);
+    int style = (first_style + b) % 4;
+    int aim_at = style == STORM_HEADER ? tb_stim_random(length) : -1;
+    int push_at = style == STORM_PUSH ? tb_stim_random(length) : -1;
+    int period = tb_stim_random(3) == 0 ? 150 + tb_stim_random(200) : 0;
+
+    // Traffic ahead of the burst. In a held burst it is long enough to fill
+    // the reorder slots, so that the input stalls.
+    storm_simple(STORM_SINK, 0, rates[tb_stim_random(4)], period);
+    storm_simple(STORM_GAP, 0, tb_stim_random(400));
+    if (style == STORM_HELD) storm_simple(STORM_HOLD, 0, 0);
+    repeat (style == STORM_HELD ? 3 : 1 + tb_stim_random(3))
+      storm_job(tb_stim_random(CARRIERS), PUSH_ALONE, style == STORM_HELD ? 400 : 48);
+    if (style == STORM_HELD) storm_simple(STORM_STALL, targets, 0);
+
+    // The burst
+    for (int i = 0; i < length; i++) begin
+      storm_step_s step = '{default: 0};
+      bit push_first = tb_stim_random(2) == 0;
+      bit aim = i == aim_at || style == STORM_HEADER && tb_stim_random(3) == 0;
+      if (i == push_at && push_first)
+        storm_job(tb_stim_random(CARRIERS), PUSH_BEFORE);
+      if (aim) storm_job(tb_stim_random(CARRIERS), PUSH_ALONE);
+      step.kind = STORM_ABORT;
+      step.carrier = targets;
+      step.value = aim ? offsets[tb_stim_random(4)] : STORM_NO_AIM;
+      step.index = i;
+      step.length = length;
+      storm_steps.push_back(step);
+      if (i == push_at && !push_first)
+        storm_job(tb_stim_random(CARRIERS), PUSH_AFTER);
+      if (i < length - 1) begin
+        int spacing = tb_stim_random(10);
+        if (spacing >= 8) storm_simple(STORM_GAP, 0, 9 + tb_stim_random(60));
+        else if (spacing >= 5) storm_simple(STORM_GAP, 0, 1 + tb_stim_random(8));
+        if (tb_stim_random(5) == 0)
+          storm_job(tb_stim_random(CARRIERS), PUSH_ALONE);
+      end
+    end
+    if (style == STORM_HELD) begin
+      storm_simple(STORM_GAP, 0, tb_stim_random(200));
+      storm_simple(STORM_RELEASE, 0, 0);
+    end
+    if (tb_stim_random(3) == 0) storm_simple(STORM_SETTLE, 0, 0);
+  end
+
+  // Jobs after the last write
+  storm_simple(STORM_SETTLE, 0, 0);
+  for (int c = 0; c < CARRIERS; c++) storm_job(c, PUSH_ALONE);
+endfunction
+
+// Waits until a push cannot find the queue full and no two unsent headers of
+// the carrier share a symbol
+task automatic storm_room(input int c);
+  int waited = 0;
+  phase = $sformatf("storm queue room on carrier %0d", c);
+  while (model_counter("QUEUE", c) > DESC_DEPTH - 2 || storm_sent[c] - hdr_seen[c] > 5) begin
+    tick();
+    waited++;
+    if (waited == STORM_ROOM_HOLD) sink_hold = 1'b0;
+  end
+endtask
+
+task automatic storm_send(input storm_step_s step);
+  int status;
+  apb_read(tb_reg_addr("PUSH_STATUS", step.carrier), status);
+  if (status != 0)
+    error($sformatf("carrier %0d push of symbol %0d rejected with code %0d", step.carrier,
+                    step.d.symbol, status));
+  storm_starts.push_back(src_popped + longint'(tb_src_pending()));
+  storm_start_carrier.push_back(step.carrier);
+  tb_stim_seed(64'(step.seed));
+  tb_stim_option("snr_db", step.snr);
+  tb_stim_option("noise_only", step.noise ? 1.0 : 0.0);
+  send(step.carrier, step.d);
+  storm_sent[step.carrier]++;
+  storm_sizes[step.carrier].push_back(packet_bytes_of(step.d));
+endtask
+
+// Holds the source back with the next unsent header first in line, and gives
+// its carrier
+task automatic storm_hold_header(output bit ok, output int c);
+  int waited = 0;
+  ok = 1'b0;
+  c  = 0;
+  while (storm_starts.size() > 0 && storm_starts[0] < src_popped) begin
+    void'(storm_starts.pop_front());
+    void'(storm_start_carrier.pop_front());
+  end
+  if (storm_starts.size() == 0) return;
+  c = storm_start_carrier[0];
+  phase = "storm header held back";
+  while (src_popped < storm_starts[0] && waited < 3000) begin
+    tick();
+    waited++;
+  end
+  if (src_popped != storm_starts[0]) return;
+  src_enable = 1'b0;
+  while (src_have && waited < 3000) begin
+    tick();
+    waited++;
+  end
+  if (src_have) src_enable = 1'b1;
+  else ok = 1'b1;
+endtask
+
+task automatic storm_abort(input storm_step_s step, input bit push_after, input storm_step_s job);
+  int owed = 0, c, saved;
+  bit aimed = 1'b0;
+  longint base, done_at, header_at;
+  if (push_after) begin
+    storm_room(job.carrier);
+    staging_write(job.carrier, job.d);
+  end
+  if (step.value != STORM_NO_AIM) storm_hold_header(aimed, c);
+
+  // Output owed and input held at the write
+  for (int t = 0; t < CARRIERS; t++)
+    if (step.carrier[t]) foreach (expected[t][k]) if (!expected[t][k].marker) owed++;
+  storm_writes++;
+  if (owed > 0) storm_owed++;
+  if (step.index == 0) begin
+    storm_bursts++;
+    if (step.length > storm_longest) storm_longest = step.length;
+    if (owed > 0 && step.length >= STORM_LONG_BURST) storm_owed_runs++;
+  end
+  if (!s_tready) storm_input_low++;
+  for (int t = 0; t < CARRIERS; t++)
+    if (step.carrier[t]) begin
+      storm_hit[t]  = 1'b1;
+      storm_ever[t] = 1'b1;
+    end
+
+  if (aimed) begin
+    saved = src_rate;
+    src_rate = 100;
+    base = cycle;
+    fork
+      release_header(c, base, COLLIDE_START + step.value, header_at);
+      begin
+        wait_cycles(COLLIDE_START);
+        apb_write(tb_reg_addr("ABORT", 0), step.carrier);
+        done_at = cycle;
+      end
+    join
+    src_rate = saved;
+    storm_aims++;
+    if (header_at == done_at) begin
+      storm_aim_hits++;
+      if (step.carrier[c]) storm_aim_target++;
+    end
+    if (header_at >= done_at - 1 && header_at <= done_at + 1) storm_aim_near++;
+  end else apb_write(tb_reg_addr("ABORT", 0), step.carrier);
+
+  if (push_after) begin
+    apb_write(tb_reg_addr("PUSH", job.carrier), 1);
+    storm_beside_push++;
+    storm_send(job);
+  end
+endtask
+
+task automatic storm_run(input bit aborts);
+  int value;
+  bit deferred = 1'b0;
+  storm_step_s held_job;
+  storm_starts.delete();
+  storm_start_carrier.delete();
+  for (int c = 0; c < CARRIERS; c++) begin
+    storm_sent[c] = 0;
+    storm_sizes[c].delete();
+    storm_hit[c]  = 1'b0;
+    storm_ever[c] = 1'b0;
+  end
+  storm_figures_clear();
+
+  for (int k = 0; k < storm_steps.size(); k++) begin
+    storm_step_s step = storm_steps[k];
+    case (step.kind)
+      STORM_JOB: begin
+        storm_room(step.carrier);
+        staging_write(step.carrier, step.d);
+        apb_write(tb_reg_addr("PUSH", step.carrier), 1);
+        if (aborts && step.place == PUSH_BEFORE) begin
+          held_job = step;
+          deferred = 1'b1;
+        end else storm_send(step);
+      end
+      STORM_ABORT:
+      if (aborts) begin
+        bit after = k + 1 < storm_steps.size() && storm_steps[k+1].kind == STORM_JOB &&
+            storm_steps[k+1].place == PUSH_AFTER;
+        storm_abort(step, after, after ? storm_steps[k+1] : step);
+        if (after) k++;
+        if (deferred) begin
+          storm_beside_push++;
+          storm_send(held_job);
+          deferred = 1'b0;
+        end
+      end
+      STORM_GAP: wait_cycles(step.value);
+      STORM_SINK: set_sink(step.value, step.period, step.period / 3);
+      STORM_HOLD: sink_hold = aborts;
+      STORM_STALL:
+      if (aborts) begin
+        int low = 0;
+        phase = "storm input held";
+        for (int t = 0; t < 3000 && low < 16; t++) begin
+          tick();
+          low = s_tready ? 0 : low + 1;
+        end
+        if (low >= 16) begin
+          storm_held++;
+          if (m_tvalid && !step.carrier[int'(m_tid)]) storm_held_other++;
+        end
+      end
+      STORM_RELEASE: sink_hold = 1'b0;
+      STORM_SETTLE: begin
+        sink_hold = 1'b0;
+        value = (1 << CARRIERS) - 1;
+        abort_wait(-1, "storm: ", value);
+        apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+        for (int c = 0; c < CARRIERS; c++)
+          if (storm_hit[c] && !value[8*c+6])
+            error($sformatf("carrier %0d abort-finished cause not set after a burst", c));
+        apb_write(tb_reg_addr("IRQ_STATUS", 0), 32'h4040);
+        foreach (storm_hit[c]) storm_hit[c] = 1'b0;
+      end
+      default: error($sformatf("storm step of kind %0d", step.kind));
+    endcase
+  end
+
+  // Jobs pushed after the last write come out whole, and so does every job of
+  // a carrier never aborted
+  drain();
+  for (int c = 0; c < CARRIERS; c++)
+    if (storm_ever[c]) check_last_sizes(c, '{storm_sizes[c][$]});
+    else check_all_sizes(c, storm_sizes[c]);
+  $display(
+      "MEASURED %s: %0d ABORT writes in %0d bursts (longest %0d), %0d with output owed, %0d bursts of %0d or more with output owed, %0d with the input stalled",
+      test_name, storm_writes, storm_bursts, storm_longest, storm_owed, storm_owed_runs, STORM_LONG_BURST,
+      storm_input_low);
+  $display(
+      "MEASURED %s: %0d bursts with the input held by the sink (%0d by a carrier not aborted), %0d writes beside a PUSH, %0d aimed at a header, %0d in its cycle (%0d of an aborted carrier), %0d within a cycle",
+      test_name, storm_held, storm_held_other, storm_beside_push, storm_aims, storm_aim_hits,
+      storm_aim_target, storm_aim_near);
+endtask
+
+// HELD ABORT WRITES AT THE PORTS
+// The interface note holds write n of carrier c while an RE of c is inside
+// whose header was accepted between writes n - 8 and n - 7. The watcher keeps
+// its own copy of the descriptor queues, so it knows which headers open a
+// packet, and checks two sides of the rule:
+// - a write may be held only if a header of its carrier came in that window,
+//   boundary cycles included, so writes 1 to 7 after reset are never held,
+// - a write must not complete while an RE of the window can still be inside.
+//   A non-erased RE leaves tbr_rot only after its group's decomposition, which
+//   the QR latency puts at least that many cycles after the group's last
+//   channel beat.
+localparam int STORM_QR_LATENCY = SMALL ? 161 : 309;
+localparam int STORM_WINDOW = 8;  // writes from an RE's window to the write that waits for it
+localparam int STORM_SINK_FREE = 500;  // held-write cycles after which a held sink is let go
+
+bit storm_watch = 1'b0;
+int storm_queue[CARRIERS][$];  // symbols of the queued descriptors
+int storm_desc_symbol[CARRIERS];
+int storm_numbered[CARRIERS];  // aborting writes since reset
+longint storm_last_abort[CARRIERS];
+bit storm_window_header[CARRIERS][$];  // by interval between writes
+longint storm_window_bound[CARRIERS][$];  // earliest completion of the write that waits
+bit storm_packet_live = 1'b0;
+int storm_packet_carrier;
+int storm_packet_window;
+longint storm_channel_at;
+int storm_access_wait = 0;
+int storm_held_writes, storm_wait_max, storm_bound_writes, storm_sink_freed;
+
+function automatic void storm_watch_reset();
+  for (int c = 0; c < CARRIERS; c++) begin
+    storm_queue[c].delete();
+    storm_numbered[c] = 0;
+    storm_last_abort[c] = -1;
+    storm_window_header[c] = '{1'b0};
+    storm_window_bound[c] = '{longint'(-1)};
+  end
+  storm_packet_live = 1'b0;
+  storm_access_wait = 0;
+endfunction
+
+function automatic void storm_write_check(int mask, bit held, int waited);
+  longint bound = -1;
+  bit may_hold = 1'b0;
+  string what = "";
+  int n, window;
+  for (int c = 0; c < CARRIERS; c++)
+    if (mask[c]) begin
+      storm_numbered[c]++;
+      n = storm_numbered[c];
+      window = n - STORM_WINDOW;
+      if (window >= 0) begin
+        may_hold |= storm_window_header[c][window];
+        if (storm_window_bound[c][window] > bound) bound = storm_window_bound[c][window];
+      end
+      what = {what, $sformatf(" write %0d of carrier %0d", n, c)};
+      storm_last_abort[c] = cycle;
+      storm_window_header[c].push_back(1'b0);
+      storm_window_bound[c].push_back(-1);
+      storm_queue[c].delete();
+      if (storm_packet_carrier == c) storm_packet_live = 1'b0;
+    end
+  if (held) begin
+    storm_held_writes++;
+    if (waited > storm_wait_max) storm_wait_max = waited;
+  end
+  if (held && !may_hold)
+    error($sformatf("ABORT%s held %0d cycles with no header of its carrier in its window", what,
+                    waited));
+  if (bound >= 0) storm_bound_writes++;
+  if (cycle < bound)
+    error($sformatf(
+          "ABORT%s completed %0d cycles before an RE of its window can have reached dispatch",
+          what, bound - cycle));
+endfunction
+
+function automatic void storm_watch_cycle();
+  bit done = psel && penable && pready;
+  int c = int'(s_tdata[0]);
+  int found = -1;
+  int last;
+  longint ready_at;
+
+  // A held write can wait for REs behind a held sink, so the sink is let go
+  if (psel && penable && !pready && abort_targets() != 0) storm_access_wait++;
+  if (storm_access_wait == STORM_SINK_FREE && sink_hold) begin
+    sink_hold = 1'b0;
+    storm_sink_freed++;
+  end
+
+  // Aborts act first, then a header sees the queue before a PUSH of its cycle
+  if (done && abort_targets() != 0)
+    storm_write_check(int'(pwdata), storm_access_wait > 0, storm_access_wait);
+  if (done) storm_access_wait = 0;
+  if (s_tvalid && s_tready)
+    case (s_tuser[1:0])
+      2'd0:
+      if (c < CARRIERS) begin
+        last = storm_window_header[c].size() - 1;
+        storm_window_header[c][last] = 1'b1;
+        if (storm_last_abort[c] == cycle && last > 0) storm_window_header[c][last-1] = 1'b1;
+        foreach (storm_queue[c][k])
+          if (found < 0 && storm_queue[c][k] == int'(s_tdata[7:4])) found = k;
+        for (int k = 0; k <= found; k++) void'(storm_queue[c].pop_front());
+        storm_packet_live = found >= 0 && storm_last_abort[c] != cycle;
+        storm_packet_carrier = c;
+        storm_packet_window = storm_window_bound[c].size() - 1;
+      end else storm_packet_live = 1'b0;
+      2'd1: storm_channel_at = cycle;
+      2'd3:
+      if (storm_packet_live) begin
+        ready_at = storm_channel_at + longint'(STORM_QR_LATENCY);
+        if (ready_at > storm_window_bound[storm_packet_carrier][storm_packet_window])
+          storm_window_bound[storm_packet_carrier][storm_packet_window] = ready_at;
+      end
+      default: ;
+    endcase
+  for (int k = 0; k < CARRIERS; k++) begin
+    if (done && pwrite && int'(paddr) == tb_reg_addr("DESC0", k) && pstrb[0])
+      storm_desc_symbol[k] = int'(pwdata[3:0]);
+    if (done && pwrite && int'(paddr) == tb_reg_addr("PUSH", k) && pstrb != 0)
+      storm_queue[k].push_back(storm_desc_symbol[k]);
+  end
+endfunction
+
+always @(posedge clk)
+  if (!rst_n) storm_watch_reset();
+  else if (storm_watch) storm_watch_cycle();
+
+task automatic test_abort_storm();
+  int seed = plusarg_int("SEED", 1);
+  int bursts = plusarg_int("BURSTS", 8);
+  int passes = CARRIERS > 1 ? 3 : 1;
+  int other = CARRIERS - 1;
+  int hits = 0, held = 0, owed_runs = 0, beside = 0;
+  beat_s first[$];
+  abort_exact = 1'b1;
+  record_beats = 1'b1;
+  storm_watch = 1'b1;
+  storm_held_writes = 0;
+  storm_wait_max = 0;
+  storm_bound_writes = 0;
+  storm_sink_freed = 0;
+  if (!$test$plusargs("MAX_CYCLES")) max_cycles = 100_000 + longint'(passes * bursts) * 8_000;
+
+  for (int pass = 0; pass < passes; pass++) begin
+    if (pass > 0) begin
+      final_checks();
+      reset_dut(4);
+      recorded[other].delete();
+    end
+    if (pass != 1) storm_plan(seed + pass, bursts, pass == 2);
+    phase = $sformatf("storm pass %0d", pass);
+    $display("storm pass %0d: %s", pass, pass == 0 ? "carrier 0 aborted" : pass == 1 ?
+             "no aborts" : "either carrier aborted");
+    storm_run(pass != 1);
+    hits += storm_aim_hits;
+    held += storm_held;
+    owed_runs += storm_owed_runs;
+    beside += storm_beside_push;
+    if (pass == 0) first = recorded[other];
+
+    // Carrier 1 beside the storm against the run without it
+    if (pass == 1) begin
+      if (first.size() != recorded[other].size())
+        error($sformatf("carrier %0d: %0d beats beside the aborts, %0d without", other,
+                        first.size(), recorded[other].size()));
+      foreach (first[k])
+        if (k < recorded[other].size() && !beats_equal(first[k], recorded[other][k]))
+          error($sformatf(
+                "carrier %0d beat %0d differs from the run without aborts\n  aborts %s\n  clean  %s",
+                other, k, beat_text(first[k]), beat_text(recorded[other][k])));
+      $display("carrier %0d: %0d beats compared with the run without aborts", other, first.size());
+    end
+  end
+  $display(
+      "MEASURED %s: %0d ABORT writes held (longest %0d cycles, %0d until the sink was let go), %0d with an RE of their window counted",
+      test_name, storm_held_writes, storm_wait_max, storm_sink_freed, storm_bound_writes);
+
+  // The storm must have reached its races
+  if (bursts >= 4 && (hits == 0 || held == 0 || owed_runs == 0 || beside == 0))
+    error($sformatf(
+          "storm missed a race: %0d header hits, %0d held inputs, %0d long bursts with output owed, %0d writes beside a PUSH",
+          hits, held, owed_runs, beside));
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -3217,6 +3770,7 @@ task automatic run_test(input string name);
     "abort_framing": test_abort_framing();
     "irc_clamp": test_irc_clamp();
     "abort_repeat": test_abort_repeat(plusarg_int("ABORTS", 8));
+    "abort_storm": test_abort_storm();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

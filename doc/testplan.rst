@@ -342,6 +342,20 @@ long run is marked as such.
        leave, except one presented as it completes, and the new job's packet
        must follow. From the eighth write on, ``PREADY`` may stay low
      - collision, E1
+   * - ``abort_storm``
+     - both with ``+SEED=1`` (``+BURSTS=4`` on large), and long on both
+       with ``+BURSTS=40``
+     - Random jobs on both carriers under random sink stalls, and bursts of
+       1 to 20 ``ABORT`` writes on one carrier or both. The writes come back
+       to back or spaced, with pushes between them, around a PUSH, while the
+       held sink stalls the input, and timed to a header beat. Each write
+       cuts every beat its carriers owe except one on the bus, and jobs
+       pushed after the last write leave whole. In the large build carrier 1
+       must match a run of the same plan without the writes. A write may be
+       held only if a header of its carrier came between the eighth and
+       seventh writes before it, and must not complete within the QR
+       latency of the last channel beat of such a packet's REs
+     - C5, collision, E1
    * - ``reset_mid``
      - both
      - A reset with a push and a packet in flight, and an idle one with a

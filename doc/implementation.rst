@@ -56,11 +56,11 @@ Descriptor pop to read data        30%, tbr_ing      40%, tbr_cmd      30%, APB 
 Abort to abort done                25%, tbr_cmd      25%, tbr_egr      50%, tbr_cmd
 Sink ready to event counts         40%, sink         20%, tbr_egr      40%, tbr_cmd
 Epoch to search record             25%, tbr_cmd      35%, tbr_disp     40%, tbr_srch
-Epoch to load valid                25%, tbr_cmd      40%, tbr_disp     35%, tbr_srch
-Load ready to load valid           40%, tbr_srch     25%, tbr_disp     35%, tbr_srch
-Epoch to load valid, via engine    25%, tbr_cmd      15%, tbr_srch,    35%, tbr_srch
-                                                     25%, tbr_disp
-Bypass ready to load valid         30%, tbr_llr      35%, tbr_disp     35%, tbr_srch
+Epoch to load valid                25%, tbr_cmd      50%, tbr_disp     25%, tbr_srch
+Load ready to load valid           55%, tbr_srch     20%, tbr_disp     25%, tbr_srch
+Epoch to load valid, via engine    25%, tbr_cmd      30%, tbr_srch,    25%, tbr_srch
+                                                     20%, tbr_disp
+Bypass ready to load valid         30%, tbr_llr      45%, tbr_disp     25%, tbr_srch
 Lattice record to lattice ready    30%, tbr_rot      30%, tbr_disp     40%, tbr_rot
 Epoch to lattice ready             25%, tbr_cmd      35%, tbr_disp     40%, tbr_rot
 Reset to a ready or valid          25%, reset tree   15% or more       60% or less

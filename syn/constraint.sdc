@@ -52,15 +52,15 @@ set port_shares {
     i_lat        0.30  "FIFO output of tbr_rot"
     o_lat_ready  0.40  "stale and full checks of the lattice record"
     o_search     0.40  "carrier select follows the epoch compare"
-    i_load_ready 0.40  "engine ready after its own context logic"
-    o_load_valid 0.35  "engine pick from the load ready"
+    i_load_ready 0.55  "engine ready after its stage-4 retire decision"
+    o_load_valid 0.25  "engine pick from the load ready"
     i_bypass_ready 0.30  "arbiter grant of tbr_llr"
   }
   tbr_srch {
     i_rst_n      0.25  "after the top's reset tree"
     i_epoch      0.25  "register output of tbr_cmd"
-    o_load_ready 0.60  "passes through the engine pick of tbr_disp, leaves 15% to the epoch"
-    i_load_valid 0.65  "engine pick of tbr_disp"
+    o_load_ready 0.45  "passes through the engine pick of tbr_disp, leaves 30% to the epoch"
+    i_load_valid 0.75  "engine pick of tbr_disp"
     i_search     0.60  "carrier select of tbr_disp"
   }
   tbr_llr {

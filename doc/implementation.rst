@@ -115,10 +115,10 @@ The exceptions are these:
 - Before placement, hold is reported but not judged, because the flow repairs
   hold after clock tree synthesis.
 - Hold is repaired with a margin of 30 ps (``HOLD_SLACK_MARGIN``), because the
-  repair sees estimated parasitics and sign-off sees extracted ones. On
-  ``tbr_llr_bit`` the worst hold slack fell from 36.3 ps after global routing
-  to 33.8 ps on the extracted route, at BC. Being one small part, it does not
-  yet support a smaller margin.
+  repair sees estimated parasitics and sign-off sees extracted ones. On the
+  five layouts timed with their extracted parasitics (Layout) the smallest
+  hold slack is 19.7 ps, at BC in tbr_egr. The margin is not lowered, because
+  the largest layouts have not run with the extracted parasitics yet.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script
   (``SYN_AREA_UNITS``) to save synthesis time. They are wide adder arrays with
   much setup slack, and the speed script takes 26 s of ABC on a CORDIC stage
@@ -323,47 +323,45 @@ flops per lane), and of r_i and the magnitudes in the scale entries (96 and
 registers (64 flops), with one more stage in ``tbr_irc_apply``. The shell of
 tbr_llr holds 15,651 cells (``make pnr-shell``).
 
-Measured with ``make pnr UNIT=<unit>`` (small build, 40% on every port, slack
-in ps, run times on a shared machine and only a guide):
+Measured with ``make pnr UNIT=<unit>`` (small build, unit ports on the
+shares above, parts on 40%, timed with the extracted parasitics read back,
+slack in ps). The units read the RTL of commit 5a83d5d, the parts their
+modules as they stand there, and every layout was synthesized from the same
+text of its modules:
 
-=======================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ============
-Unit or part             Cells   Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
-=======================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ============
-tbr_cmd                  6,159   868     0       167.5     362.0     70.5     21.1     0         0    16 min    pass
-tbr_egr                  7,860   1,273   3       407.5     477.2     59.5     22.6     0         0    24 min    pass
-tbr_disp                 14,236  2,203   3       298.1     424.5     12.1     3.8      0         0    169 min   pass
-tbr_ing                  28,608  4,831   0       424.0     483.5     70.0     20.2     0         0    96 min    pass
-``tbr_srch_expand``      19,650  970     0       160.5     509.0     40.1     8.3      0         0    19 min    pass
-``tbr_list``             42,235  10,553  0       445.5     498.4     36.1     7.6      0         0    71 min    pass
-``tbr_llr_leaf``         4,424   556     0       514.7     1094.7    90.3     31.0     0         0    28 min    pass
-``tbr_llr_bit``          1,301   90      0       915.0     1283.8    82.9     32.6     0         0    13 min    pass
-``tbr_rot_row``          30,568  1,312   0       478.5     1066.8    38.5     18.8     0         0    238 min   pass
-``tbr_qr_scale``         36,661  2,890   0       1022.1    1500.5    36.3     20.8     0         0    100 min   pass
-``tbr_qr_pivot``         24,822  1,273   6       211.0     956.1     47.3     17.9     0         0    206 min   pass
-``tbr_qr_cordic``        4,655   339     0       737.0     1190.6    57.7     30.7     0         0    34 min    pass
-``tbr_qr_out``           33,138  3,486   0       727.5     1194.9    37.9     22.9     0         0    56 min    pass
-``tbr_irc_apply_row``    33,431  1,238   0       1088.6    1367.6    91.0     19.3     0         0    126 min   pass
-``tbr_irc_buffer``       13,037  1,771   14      466.8     505.6     65.3     18.5     0         0    35 min    pass
-``tbr_irc_lane_half``    23,378  1,237   0       1036.8    1340.2    88.5     35.2     0         0    63 min    pass
-``tbr_irc_scale_root``   9,697   601     0       1100.9    1367.6    92.5     20.8     0         0    35 min    pass
-``tbr_irc_scale_entry``  11,498  757     0       157.3     923.5     87.2     32.5     0         0    30 min    pass
-=======================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ============
+=========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ======
+Unit or part               Cells   Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
+=========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ======
+tbr_cmd                    6,853   949     0       452.7     587.3     74.3     29.3     0         0    28 min    pass
+tbr_egr                    8,151   1,271   3       346.0     455.0     41.8     19.7     0         0    50 min    pass
+``tbr_srch_expand``        19,662  970     0       49.1      507.0     35.8     25.7     0         0    48 min    pass
+``tbr_llr_bit``            1,301   90      0       872.1     1282.1    78.4     33.8     0         0    6 min     pass
+``tbr_irc_scale_entry``    11,493  757     0       45.8      883.5     83.3     32.0     0         0    27 min    pass
+=========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ======
 
-Every layout above read its module as released, or an earlier text of it
-with the same logic. Since the earlier runs, ``G_SHIFT_W`` moved from
-``tbr_qr_pkg`` to ``tbr_pkg`` with its value, the QR record got a shift field
-that no part but ``tbr_qr_out`` reads, ``tbr_fifo`` (in tbr_disp) forms its
-count from a wider sum cut to the same width, and ``tbr_fifo``, ``tbr_pkg``,
-``tbr_ram_1r1w`` and ``tbr_top`` were reformatted. ``tbr_qr_out`` passes with its side value
-registered inside the part. Without that register it missed setup by
-194.8 ps after global routing. ``tbr_irc_buffer`` is laid out at 25% utilization
-(``PART_ARGS_tbr_irc_buffer``), because at 40% the short rows between its 14
-macros left no site for a dummy clock load in CTS.
+Every route summary reports no unannotated driver that reaches a load. The
+drivers without a load (the clock tree's dummy loads and unused inputs) are
+counted apart. The cell counts are those after routing.
 
-``tbr_list`` (42,814 cells after synthesis) is 7% past the layout guide, and
-its detailed routing took 16.3 GB.
-The run times are those of a machine shared with other layouts and builds,
-and only a guide.
+The other units and parts have not been laid out with the parasitics read
+back, so they have no valid layout verdict: tbr_disp (stopped in detailed
+routing, not finished), tbr_ing, ``tbr_list``, ``tbr_llr_leaf``,
+``tbr_rot_row``, ``tbr_qr_scale``, ``tbr_qr_pivot``, ``tbr_qr_cordic``,
+``tbr_qr_out``, ``tbr_irc_apply_row``, ``tbr_irc_buffer``,
+``tbr_irc_lane_half`` and ``tbr_irc_scale_root``. Their earlier runs, on the
+release RTL, timed every route without wires and at 2,713 ps, and took 13 to
+238 minutes each (``tbr_list`` 71 minutes and 16.3 GB, ``tbr_disp`` 169
+minutes). Against those runs the three parts laid out again lost 43 to
+112 ps of setup slack at WC, and every hold slack of the five layouts above
+stayed at 19 ps or more with the 30 ps repair margin.
+
+``tbr_qr_out`` keeps its side value registered inside the part, because
+without that register it missed setup by 194.8 ps after global routing.
+``tbr_irc_buffer`` is laid out at 25% utilization (``PART_ARGS_tbr_irc_buffer``),
+because at 40% the short rows between its 14 macros left no site for a dummy
+clock load in CTS. ``tbr_list`` (42,814 cells after synthesis) is 7% past the
+layout guide. The run times are those of a machine shared with other layouts
+and builds, and only a guide.
 
 Shells
 ~~~~~~

@@ -37,9 +37,7 @@ export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP ?= 1
 
 # Hold is repaired on estimated parasitics and signed off on extracted ones,
-# so the repair keeps 30 ps in hand. On tbr_llr_bit the worst hold slack
-# fell from 36.3 ps on the estimate after global routing to 33.8 ps on the
-# extracted route (BC, output ports), and from 51.4 to 50.7 ps between
-# registers. That is one part of 1,301 cells, so the margin stays until
-# larger layouts give their figures.
+# so the repair keeps 30 ps in hand. On the five layouts timed with their
+# extracted parasitics the smallest hold slack is 19.7 ps (tbr_egr, BC), and
+# the largest layouts have not run with them yet, so the margin stays.
 export HOLD_SLACK_MARGIN ?= 30

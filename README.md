@@ -37,7 +37,7 @@ carrier per OFDM symbol over APB4. Everything runs on one 368.64 MHz clock.
 - Sorted MMSE QR with a sigma squared floor, and rank flags that judge each diagonal against the noise and the column's own energy
 - Deterministic expansion pool, so every cap and LLR depends on the carrier's own data only
 - LLRs in subcarrier order per carrier, tagged with carrier, symbol and subcarrier, under any output backpressure
-- Per-carrier abort that leaves the other carrier bit-identical
+- Per-carrier abort that leaves the other carrier bit-identical, with an abort epoch that never comes round while a record of it is still inside the block
 - Sticky saturating counters and a level interrupt
 
 | | large (`rtl/tbr_large.f`) | small (`rtl/tbr_small.f`) |
@@ -100,51 +100,53 @@ the mutant builds and repeated runs cheap.
 
 ## Results
 
-This is release 1.0 (tag `v1.0`). `make synth` read its RTL before four
-files were reformatted and four lint waivers got their reasons, which changed
-line breaks and comments only. Each layout and gate-level run read its unit
-or part as released or an earlier text with the same logic
-(`doc/implementation.rst`).
+Release 1.0 is commit 6c7f503. Since then two faults of its RTL have been
+mended (an RE of an aborted job could leave after eight aborts, and a
+whitened sample that clipped left its RE unsaturated), the timing period is
+2,712 ps, layouts are timed with their extracted parasitics, and unit port
+budgets add up to one period (`doc/design_review.rst`, Faults found in the
+released design). Rows marked "release" were measured on release 1.0 and
+have not been run again on this RTL. Each figure names the make target that
+measured it. Targets were set before the measurements and are not changed
+from results.
 
 Every feature listed above is in RTL and tested at the top level against the
 C model, in each build within its sizes (the small build has one carrier and
-no 1024-QAM), with no known data corruption or hang. The
-physical sign-off is not complete, as the known issues say. Each figure
-below names the make target that measured it, on the RTL of this
-repository unless the row says otherwise. Targets were set before the
-measurements and are not changed from results.
+no 1024-QAM), with no known data corruption or hang. The physical sign-off
+of this RTL is not complete, as the known issues say.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Input rate, large build, both carriers, group 4, pure noise | 0.5 RE/cycle, no backpressure | 0.501 RE/cycle, TREADY never low | `make test` (`perf`, large) |
 | Latency from last input beat to LLRs, large build | 1,024 cycles | worst 564, mean 543 | `make test` (`perf`, large) |
 | Same, one full symbol of 3,276 REs per carrier, irc=1 | 1,024 cycles, no backpressure | worst 578, mean 565, TREADY never low | `make test` (`perf_full +SYMBOLS=1 +IRC=1`, large) |
-| Same, 4 full symbols per carrier, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 574 and 584, mean 555 and 565, TREADY never low | `make test-long` (`perf_full`, large) |
-| Same, SNR stepping from -5 to 40 dB over ten full symbols | 1,024 cycles, no backpressure | worst 586, mean 553, TREADY never low | `make test-long` (`snr_sweep`, large) |
-| Same after an easy stretch followed by noise, both carriers | 1,024 cycles | worst 647, TREADY never low | `make test-long` (`easy_noise_full`) |
-| Engine slots lost while REs waited, and result-buffer waits, 4 full symbols, irc=0 | | 1,520 slots and 187 waits in 26,208 REs | `make test-long` (`perf_full`, large) |
+| Same, 4 full symbols per carrier, irc=0 and irc=1 (release) | 1,024 cycles, no backpressure | worst 574 and 584, mean 555 and 565, TREADY never low | `make test-long` (`perf_full`, large) |
+| Same, SNR stepping from -5 to 40 dB over ten full symbols (release) | 1,024 cycles, no backpressure | worst 586, mean 553, TREADY never low | `make test-long` (`snr_sweep`, large) |
+| Same after an easy stretch followed by noise, both carriers (release) | 1,024 cycles | worst 647, TREADY never low | `make test-long` (`easy_noise_full`) |
+| Engine slots lost while REs waited, and result-buffer waits, 4 full symbols, irc=0 (release) | | 1,520 slots and 187 waits in 26,208 REs | `make test-long` (`perf_full`, large) |
 | Input rate and latency, small build | 0.25 RE/cycle | 0.251 RE/cycle, worst 339 cycles (one full symbol at irc=1: worst 351) | `make test` (`perf`, small, and `perf_full +SYMBOLS=1 +IRC=1`, small) |
-| Same, 4 full symbols, irc=0 and irc=1 | 1,024 cycles, no backpressure | worst 343 and 351 cycles, TREADY never low | `make test-long` (`perf_full`, small) |
-| Robustness mix on full symbols, other carrier against a clean run of its own input | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`) |
-| Input stall after a truncated symbol of 1,638 missing REs | the interface specification's bound, 2,226 cycles here | 1,697 cycles | `make test-long` (`robust_full`) |
+| Same, 4 full symbols, irc=0 and irc=1 (release) | 1,024 cycles, no backpressure | worst 343 and 351 cycles, TREADY never low | `make test-long` (`perf_full`, small) |
+| Robustness mix on full symbols, other carrier against a clean run of its own input (release) | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`) |
+| Input stall after a truncated symbol of 1,638 missing REs (release) | the interface specification's bound, 2,226 cycles here | 1,697 cycles | `make test-long` (`robust_full`) |
 | Head-of-line drain after a long sink stall | | 1.00 RE/cycle | `make test` (`hol_drain`) |
-| 4x4 16-QAM vector error rate at 1e-2 vs exhaustive ML, seeds 1, 2, 3 | within 0.3 dB | 0.18, 0.19, 0.17 dB (60,000 vectors a point) | `make accuracy` |
-| Whitening, 2 layers of 16-QAM with one interferer at 0 to 40 dB above the noise, irc=1 vs float ML on the whitened signal | within 0.3 dB | 0.00 to 0.03 dB (40,000 vectors a point) | `make accuracy` |
-| 4x4 64-QAM at 24 dB, LLR signs agreeing with unbounded max-log where above 1.0 | at least 99% | 99.83% | `make accuracy` |
-| Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers | | 0.050%, 0.025%, 0 of groups; rank-2 75.7%, 90.5%, 96.9% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
-| tbr_qr latency and rate | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
+| Longest held `ABORT` write: eighth of eight back to back while the aborted job's REs are in the front end, and random bursts of up to 20 writes under traffic (40 bursts) | | 213 cycles (small), 365 cycles (large); 239 (small), 1,196 (large) | `make test` (`abort_repeat +ABORTS=8`), and `abort_storm` with the plusargs of the long list, run alone |
+| 4x4 16-QAM vector error rate at 1e-2 vs exhaustive ML, seeds 1, 2, 3 (release) | within 0.3 dB | 0.18, 0.19, 0.17 dB (60,000 vectors a point) | `make accuracy` |
+| Whitening, 2 layers of 16-QAM with one interferer at 0 to 40 dB above the noise, irc=1 vs float ML on the whitened signal (release) | within 0.3 dB | 0.00 to 0.03 dB (40,000 vectors a point) | `make accuracy` |
+| 4x4 64-QAM at 24 dB, LLR signs agreeing with unbounded max-log where above 1.0 (release) | at least 99% | 99.83% | `make accuracy` |
+| Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers (release) | | 0.050%, 0.025%, 0 of groups; rank-2 75.7%, 90.5%, 96.9% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
+| tbr_qr latency and rate (release) | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
 | tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 77 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
 | tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,340 and +1,488 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
-| Engine worst slack before placement, slow corner, 2.713 ns | 0 ps or more | +0.08 ns | `make synth-engine` |
-| Engine worst slack after placement, slow corner | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
+| Engine worst slack before placement, slow corner, 2.713 ns (release) | 0 ps or more | +0.08 ns | `make synth-engine` |
+| Engine worst slack after placement, slow corner, 2.713 ns (release) | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
 | Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 18 of 18 pass: tbr_cmd, tbr_egr, tbr_disp and tbr_ing whole, and the parts tbr_srch_expand, tbr_list, tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_scale, tbr_qr_pivot, tbr_qr_cordic, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry. The shell of tbr_llr with its parts as blocks passes too (74,398 cells, +1,113 and +1,384 ps setup, +68 and +7 ps hold). The other shells are not routed (see the known issues) | `make pnr UNIT=<unit>`, each on its own, and `make pnr-shell UNIT=tbr_llr` |
 | Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` test (the tbr_irc netlists also in `irc_interferer`) | every control output known after reset, tests pass | all 7 units and the 12 netlists of tbr_irc and tbr_qr pass, and the check fails without reset on every netlist except `tbr_qr_cordic`, where it cannot fail | `make gate-check`, `make gate-smoke` |
 | Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +74 and +396 ps, smallest link +605 ps | `make synth` |
 | Wall time of the whole-design synthesis and linked timing | well under two hours | 41 minutes on four cores (`taskset -c 0-3`) shared with builds of lower priority, beside a layout on the other four, 5,589 CPU seconds | `make synth` |
-| Proofs | | 29 pass: 19 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 98.6% lines (3,126 of 3,169), 96.9% branches (863 of 891), 69 of 69 points | `make coverage` |
-| Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive | `make mutants` |
-| `.ci/run` on a clean clone, 2 cores (`taskset -c 0,1`, `JOBS=2`) | 120 minutes, aim 30 | 39.3 minutes and 4,668 CPU seconds, 96 passed, 0 failed, the 6 known issues failing as listed | `.ci/run` |
+| Proofs | | 29 pass, in `.ci/run` on commit 5a83d5d: 19 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
+| Line and branch coverage, cover points | 90%, every point | 98.7% lines (3,238 of 3,281), 97.0% branches (905 of 933), 69 of 69 points, in `.ci/run` on commit 5a83d5d | `make coverage` |
+| Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive, in `.ci/run` on commit 5a83d5d | `make mutants` |
+| `.ci/run` on a clean clone of commit 5a83d5d, 4 cores (`taskset -c 4-7`, `JOBS=3`) beside a synthesis and layouts | 120 minutes, aim 30 on 2 cores | 28.5 minutes and 6,493 CPU seconds, 109 passed, 0 failed, the 5 known issues failing as listed. Not timed on 2 cores since release 1.0 (39.3 minutes). Later commits change documents and `syn/` only | `.ci/run` |
 
 `doc/implementation.rst` gives the synthesis, layout and gate-level results
 per unit and part, and `doc/verification.rst` the CI time per stage.

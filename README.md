@@ -156,8 +156,14 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, where the worst register-to-register slack of each unit at the slow corner is +1,073 ps (tbr_srch), +1,153 ps (tbr_rot), +1,532 ps (tbr_qr) and +1,282 ps (tbr_irc). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
 - tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run).
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
-- The placed engine meets 368.64 MHz with 4 ps to spare, so any logic added to the stage-1 leaf insertion needs the placement run again.
-- The whitening review found five cases that the RTL and the model still show, each a failing directed test in the known-issues list: the whitened error exceeds the whitening note's bound on a near-singular covariance at g = 1 (`test-irc-w2`, 164 LSB against 136), a whitened sample that clips leaves the RE's saturation flag clear (`test-irc-w3`), the pivot floor is compared with scaled-down pivots and can flag a positive pivot (`test-irc-w4`), the pivot cause can set after a finished abort of its carrier (`irc_abort_pivot`), and the bench's check of q is narrower than the bound (`test-irc-w6`). In every case the RTL matches the model bit for bit, and none is a data corruption or a hang: they concern the precision bound, the saturation flag and the pivot cause. `doc/design_review.rst` gives the cases and the proposed fixes.
+- The layouts of this RTL are not complete. With the extracted parasitics read back and the new port shares, tbr_cmd, tbr_egr and the parts `tbr_srch_expand`, `tbr_llr_bit` and `tbr_irc_scale_entry` pass (`doc/implementation.rst`, Layout). tbr_disp was stopped in detailed routing, and tbr_ing, `tbr_list`, `tbr_llr_leaf`, `tbr_rot_row`, the four tbr_qr parts, `tbr_irc_apply_row`, `tbr_irc_buffer`, `tbr_irc_lane_half`, `tbr_irc_scale_root` and the shells of tbr_llr and tbr_rot have not been laid out again. Their earlier verdicts were timed without wires and at 2,713 ps, so they have none that counts. At release these runs took 13 to 238 minutes each, and `tbr_list` needs 16.3 GB.
+- The engine has not been placed again (`make place-engine`) since it gained its held-epoch output and the period became 2,712 ps. At release it met 368.64 MHz with 4 ps to spare.
+- `make pnr-link` times the abort and epoch paths across units with routed models of tbr_cmd and tbr_egr only. tbr_ing and tbr_disp enter with models of their synthesis, and the engine and tbr_rot always do, because they are not laid out whole.
+- The parts of split units keep 40% of the period on every port, so their port budgets do not add up. The paths between the parts of a unit are timed only by `make synth`, before placement. The port shares also assume that the reset reaches the block from a synchronizer flop on the block's clock and crosses the top's buffer tree in at most 407 ps, which no run checks.
+- A held `ABORT` write has no fixed bound: it waits until the REs it would make current again are dropped, and those can wait behind the other carrier's REs as long as its sink stalls. The APB port serves no other access meanwhile.
+- The counts of RE records per epoch in tbr_cmd (`tbr_cmd_flight`) are checked by simulation assertions and top-level tests, not by a proof. The tbr_cmd proof takes the held epochs as an input.
+- `rtl/tbr_cmd.sv` (697 lines) and `rtl/tbr_srch.sv` (654 lines) are past the 600-line guide of the house style.
+- The whitening review found four cases that the RTL and the model still show, each a failing directed test in the known-issues list: the whitened error exceeds the whitening note's bound on a near-singular covariance at g = 1 (`test-irc-w2`, 164 LSB against 136), the pivot floor is compared with scaled-down pivots and can flag a positive pivot (`test-irc-w4`), the pivot cause can set after a finished abort of its carrier (`irc_abort_pivot`), and the bench's check of q is narrower than the bound (`test-irc-w6`). In every case the RTL matches the model bit for bit, and none is a data corruption or a hang: they concern the precision bound and the pivot cause. `doc/design_review.rst` gives the cases and the proposed fixes.
 - Mutant equivalence is proved with Yosys's `equiv_simple` and `equiv_induct` directly, not with eqy or mcy. eqy's SAT strategy with one partition per module proved M20 and M24. On M17 (tbr_srch) the out-of-memory killer ended both runs beside other jobs, the first at 10.6 GB and the second with eqy's default partitions, so eqy has not been tried there to its end.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_pivot bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (187 waits over 4 full symbols on both carriers).
@@ -166,7 +172,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The engine proofs are bounded (depth 20 in the small build and 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (depths 16 and 12) and the tbr_ing progress proof (depth 40, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
 - The SVA copies of the proofs run in Verilator in the small build only, so the large build's properties (the two-carrier abort cases of tbr_disp with tbr_egr among them) are checked by the proofs alone.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.
-- `.ci/run` takes 39.3 minutes on 2 cores against the aim of half an hour. The proofs and the mutants, which share the two cores with the testbench builds and the tests, form the longest chains.
+- `.ci/run` took 39.3 minutes on 2 cores at release, against the aim of half an hour, and has not been timed on 2 cores since. This RTL's run took 28.5 minutes on 4 cores.
 
 py3gpp 0.6.0 has no 1024-QAM and its soft demodulator covers only QPSK and
 16-QAM, so the single-layer LLR check uses py3gpp's constellation points with

@@ -153,7 +153,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 
 ## Known issues
 
-- tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, where the worst register-to-register slack of each unit at the slow corner is +1,073 ps (tbr_srch), +1,153 ps (tbr_rot), +1,532 ps (tbr_qr) and +1,282 ps (tbr_irc). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
+- tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, before placement (worst register-to-register slack of each unit at the slow corner in `doc/implementation.rst`, Synthesis). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
 - tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run).
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The layouts of this RTL are not complete. With the extracted parasitics read back and the new port shares, tbr_cmd, tbr_egr and the parts `tbr_srch_expand`, `tbr_llr_bit` and `tbr_irc_scale_entry` pass (`doc/implementation.rst`, Layout). tbr_disp was stopped in detailed routing, and tbr_ing, `tbr_list`, `tbr_llr_leaf`, `tbr_rot_row`, the four tbr_qr parts, `tbr_irc_apply_row`, `tbr_irc_buffer`, `tbr_irc_lane_half`, `tbr_irc_scale_root` and the shells of tbr_llr and tbr_rot have not been laid out again. Their earlier verdicts were timed without wires and at 2,713 ps, so they have none that counts. At release these runs took 13 to 238 minutes each, and `tbr_list` needs 16.3 GB.

@@ -142,7 +142,7 @@ package tbr_pkg;
     set = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       if (carrier == CAR_IDX_W'(c)) begin
-        set[c][epoch] = 1'b1;
+        set[c] = EPOCHS'(1) << epoch;
       end
     end
     return set;

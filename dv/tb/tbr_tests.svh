@@ -1143,7 +1143,7 @@ endtask
 // combined.
 longint irc_pulses[$];  // pivot pulses of tbr_irc on carrier 0
 
-always @(posedge clk) if (rst_n && dut.u_irc.o_pivot_flag[0]) irc_pulses.push_back(cycle);
+always @(posedge clk) if (rst_n && dut.pivot_flag[0]) irc_pulses.push_back(cycle);
 
 task automatic test_irc_abort_pivot();
   int value;

@@ -20,6 +20,15 @@ module tbr_cmd_gate_tb;
   logic [                   NUM_CARRIERS-1:0]              abort;
   logic [                   NUM_CARRIERS-1:0]              ing_abort_done;
   logic [                   NUM_CARRIERS-1:0]              egr_abort_done;
+  logic [                                1:0]              rec_count;
+  logic [                      CAR_IDX_W-1:0]              rec_carrier;
+  logic [                        EPOCH_W-1:0]              rec_epoch;
+  logic                                                    lat_take;
+  logic [                      CAR_IDX_W-1:0]              lat_carrier;
+  logic [                        EPOCH_W-1:0]              lat_epoch;
+  logic [             $bits(epoch_set_t)-1:0]              disp_held;
+  logic [ NUM_ENGINES*$bits(epoch_set_t)-1:0]              srch_held;
+  logic [             $bits(epoch_set_t)-1:0]              llr_held;
   logic [                   NUM_CARRIERS-1:0]              framing_inc;
   logic                                                    block_framing_inc;
   logic [                   NUM_CARRIERS-1:0]              pivot_flag;
@@ -45,6 +54,15 @@ module tbr_cmd_gate_tb;
       .o_abort            (abort),
       .i_ing_abort_done   (ing_abort_done),
       .i_egr_abort_done   (egr_abort_done),
+      .i_rec_count        (rec_count),
+      .i_rec_carrier      (rec_carrier),
+      .i_rec_epoch        (rec_epoch),
+      .i_lat_take         (lat_take),
+      .i_lat_carrier      (lat_carrier),
+      .i_lat_epoch        (lat_epoch),
+      .i_disp_held        (disp_held),
+      .i_srch_held        (srch_held),
+      .i_llr_held         (llr_held),
       .i_framing_inc      (framing_inc),
       .i_block_framing_inc(block_framing_inc),
       .i_pivot_flag       (pivot_flag),
@@ -84,7 +102,8 @@ module tbr_cmd_gate_tb;
 
   // INPUT DRIVE
   initial begin
-    // Every flop starts unknown, and so do the APB address and data.
+    // Every flop starts unknown, and so do the APB address and data and the
+    // record tags behind a zero count and a low take.
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -95,6 +114,15 @@ module tbr_cmd_gate_tb;
     desc_pop = '0;
     ing_abort_done = '0;
     egr_abort_done = '0;
+    rec_count = '0;
+    rec_carrier = 'x;
+    rec_epoch = 'x;
+    lat_take = 1'b0;
+    lat_carrier = 'x;
+    lat_epoch = 'x;
+    disp_held = '0;
+    srch_held = '0;
+    llr_held = '0;
     framing_inc = '0;
     block_framing_inc = 1'b0;
     pivot_flag = '0;

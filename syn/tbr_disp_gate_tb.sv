@@ -2,21 +2,22 @@
 module tbr_disp_gate_tb;
   import tbr_pkg::*;
 
-  logic                                     clk;
-  logic                                     rst_n;
-  logic                                     lat_valid;
-  logic                                     lat_ready;
-  logic [$bits(lat_rec_t)-1:0]              lat;
-  logic [    NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
-  logic [ $bits(search_t)-1:0]              search;
-  logic [     NUM_ENGINES-1:0]              load_valid;
-  logic [     NUM_ENGINES-1:0]              load_ready;
-  logic                                     bypass_valid;
-  logic                                     bypass_ready;
-  logic [ $bits(re_tag_t)-1:0]              bypass;
-  logic                                     refund_valid;
-  logic [ $bits(refund_t)-1:0]              refund;
-  logic [    NUM_CARRIERS-1:0]              slot_free;
+  logic                                       clk;
+  logic                                       rst_n;
+  logic                                       lat_valid;
+  logic                                       lat_ready;
+  logic [  $bits(lat_rec_t)-1:0]              lat;
+  logic [      NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
+  logic [   $bits(search_t)-1:0]              search;
+  logic [       NUM_ENGINES-1:0]              load_valid;
+  logic [       NUM_ENGINES-1:0]              load_ready;
+  logic                                       bypass_valid;
+  logic                                       bypass_ready;
+  logic [   $bits(re_tag_t)-1:0]              bypass;
+  logic                                       refund_valid;
+  logic [   $bits(refund_t)-1:0]              refund;
+  logic [      NUM_CARRIERS-1:0]              slot_free;
+  logic [$bits(epoch_set_t)-1:0]              held_epochs;
 
   tbr_disp u_dut (
       .i_clk         (clk),
@@ -33,20 +34,22 @@ module tbr_disp_gate_tb;
       .o_bypass      (bypass),
       .i_refund_valid(refund_valid),
       .i_refund      (refund),
-      .i_slot_free   (slot_free)
+      .i_slot_free   (slot_free),
+      .o_held_epochs (held_epochs)
   );
 
   // CONTROL OUTPUTS
   // The search job and the bypass tag are payload, qualified by their valids.
-  // No RE arrives, so no engine may be loaded and nothing bypassed.
+  // No RE arrives, so no engine may be loaded, nothing bypassed and no epoch
+  // held.
   tbr_gate_check #(
-      .CONTROL_W($bits({lat_ready, load_valid, bypass_valid})),
-      .QUIET_W  ($bits({load_valid, bypass_valid}))
+      .CONTROL_W($bits({lat_ready, load_valid, bypass_valid, held_epochs})),
+      .QUIET_W  ($bits({load_valid, bypass_valid, held_epochs}))
   ) u_check (
       .o_clk    (clk),
       .o_rst_n  (rst_n),
-      .i_control({lat_ready, load_valid, bypass_valid}),
-      .i_quiet  ({load_valid, bypass_valid})
+      .i_control({lat_ready, load_valid, bypass_valid, held_epochs}),
+      .i_quiet  ({load_valid, bypass_valid, held_epochs})
   );
 
   // INPUT DRIVE

@@ -22,6 +22,9 @@ module tbr_ing_gate_tb;
   logic                                                          re_valid;
   logic                                                          re_ready;
   logic       [                $bits(re_rec_t)-1:0]              re;
+  logic       [                                1:0]              rec_count;
+  logic       [                      CAR_IDX_W-1:0]              rec_carrier;
+  logic       [                        EPOCH_W-1:0]              rec_epoch;
   desc_view_t                                                    empty_view;
 
   tbr_ing u_dut (
@@ -44,24 +47,44 @@ module tbr_ing_gate_tb;
       .o_grp              (grp),
       .o_re_valid         (re_valid),
       .i_re_ready         (re_ready),
-      .o_re               (re)
+      .o_re               (re),
+      .o_rec_count        (rec_count),
+      .o_rec_carrier      (rec_carrier),
+      .o_rec_epoch        (rec_epoch)
   );
 
   // CONTROL OUTPUTS
-  // Group and RE records are payload, qualified by their valids. No beat and
-  // no descriptor arrives, so nothing may be popped, counted or sent.
+  // Group and RE records are payload, qualified by their valids, and the
+  // issued records' tag by their count. No beat and no descriptor arrives, so
+  // nothing may be popped, counted or sent.
   tbr_gate_check #(
       .CONTROL_W($bits(
-          {s_tready, desc_pop, abort_done, framing_inc, block_framing_inc, grp_valid, re_valid}
+          {
+            s_tready,
+            desc_pop,
+            abort_done,
+            framing_inc,
+            block_framing_inc,
+            grp_valid,
+            re_valid,
+            rec_count
+          }
       )),
-      .QUIET_W($bits({desc_pop, framing_inc, block_framing_inc, grp_valid, re_valid}))
+      .QUIET_W($bits({desc_pop, framing_inc, block_framing_inc, grp_valid, re_valid, rec_count}))
   ) u_check (
       .o_clk(clk),
       .o_rst_n(rst_n),
       .i_control({
-        s_tready, desc_pop, abort_done, framing_inc, block_framing_inc, grp_valid, re_valid
+        s_tready,
+        desc_pop,
+        abort_done,
+        framing_inc,
+        block_framing_inc,
+        grp_valid,
+        re_valid,
+        rec_count
       }),
-      .i_quiet({desc_pop, framing_inc, block_framing_inc, grp_valid, re_valid})
+      .i_quiet({desc_pop, framing_inc, block_framing_inc, grp_valid, re_valid, rec_count})
   );
 
   // INPUT DRIVE

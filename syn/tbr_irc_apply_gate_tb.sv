@@ -18,6 +18,7 @@ module tbr_irc_apply_gate_tb #(
   logic [  SIDE_W-1:0] in_side;
   logic                out_valid;
   logic [VECTOR_W-1:0] out_x;
+  logic                out_clip;
   logic [  SIDE_W-1:0] out_side;
 
   tbr_irc_apply u_dut (
@@ -32,11 +33,13 @@ module tbr_irc_apply_gate_tb #(
       .i_side  (in_side),
       .o_valid (out_valid),
       .o_x     (out_x),
+      .o_clip  (out_clip),
       .o_side  (out_side)
   );
 
   // CONTROL OUTPUTS
-  // The vector and its side field are payload, qualified by the valid.
+  // The vector, its clamp flag and its side field are payload, qualified by
+  // the valid.
   tbr_gate_check #(
       .CONTROL_W($bits({out_valid})),
       .QUIET_W  ($bits({out_valid}))

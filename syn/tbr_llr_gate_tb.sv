@@ -16,6 +16,7 @@ module tbr_llr_gate_tb;
   logic                                                llr_valid;
   logic                                                llr_ready;
   logic [           $bits(llr_rec_t)-1:0]              llr;
+  logic [         $bits(epoch_set_t)-1:0]              held_epochs;
 
   tbr_llr u_dut (
       .i_clk         (clk),
@@ -31,20 +32,22 @@ module tbr_llr_gate_tb;
       .o_refund      (refund),
       .o_llr_valid   (llr_valid),
       .i_llr_ready   (llr_ready),
-      .o_llr         (llr)
+      .o_llr         (llr),
+      .o_held_epochs (held_epochs)
   );
 
   // CONTROL OUTPUTS
   // The refund and LLR records are payload, qualified by their valids. No
-  // result or bypass arrives, so no refund or LLR record may leave.
+  // result or bypass arrives, so no refund or LLR record may leave and no
+  // epoch is held.
   tbr_gate_check #(
-      .CONTROL_W($bits({result_ready, bypass_ready, refund_valid, llr_valid})),
-      .QUIET_W  ($bits({refund_valid, llr_valid}))
+      .CONTROL_W($bits({result_ready, bypass_ready, refund_valid, llr_valid, held_epochs})),
+      .QUIET_W  ($bits({refund_valid, llr_valid, held_epochs}))
   ) u_check (
       .o_clk    (clk),
       .o_rst_n  (rst_n),
-      .i_control({result_ready, bypass_ready, refund_valid, llr_valid}),
-      .i_quiet  ({refund_valid, llr_valid})
+      .i_control({result_ready, bypass_ready, refund_valid, llr_valid, held_epochs}),
+      .i_quiet  ({refund_valid, llr_valid, held_epochs})
   );
 
   // INPUT DRIVE

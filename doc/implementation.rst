@@ -375,26 +375,38 @@ place, a net that the testbench reads for a figure that no check uses
 (``result_wait``) reads zero.
 
 Measured with ``make gate-check``, with and without ``+no_reset``, and
-``make gate-smoke`` (``JOBS=2``, build times only a guide):
+``make gate-smoke`` with ``GATE_TEST="smoke abort"`` (``JOBS=2``, cells
+without macros, top level giving the cycles of each test, times only a
+guide):
 
-========  ===========  ================  ================  ==========
-Unit      Reset check  ``+no_reset``     ``smoke``         Build, min
-========  ===========  ================  ================  ==========
-tbr_cmd   pass         fail, all cycles  pass, 736 cycles  1.6
-tbr_ing   pass         fail, all cycles  pass, 736 cycles  2.1
-tbr_rot   pass         fail, all cycles  pass, 736 cycles  18.2
-tbr_disp  pass         fail, all cycles  pass, 736 cycles  1.7
-tbr_srch  pass         fail, all cycles  pass, 736 cycles  6.9
-tbr_llr   pass         fail, all cycles  pass, 736 cycles  3.4
-tbr_egr   pass         fail, all cycles  pass, 736 cycles  1.4
+========  ========  ===========  ================  ==================  =========
+Unit      Cells     Reset check  ``+no_reset``     Top level           Run, min
+========  ========  ===========  ================  ==================  =========
+tbr_cmd   5,539     pass         fail, all cycles  pass, 736, 1,157    2.3
+tbr_ing   28,273    pass         fail, all cycles  pass, 736, 1,157    3.4
+tbr_rot             pass         fail, all cycles  pass, 736           18.2
+tbr_disp  13,766    pass         fail, all cycles  pass, 736, 1,157    2.9
+tbr_srch  94,223    pass         fail, all cycles  pass, 736, 1,157    10.0
+tbr_llr   66,717    pass         fail, all cycles  pass, 736, 1,157    4.5
+tbr_egr   7,334     pass         fail, all cycles  pass, 736, 1,157    2.9
 tbr_irc   by parts
 tbr_qr    by parts
-========  ===========  ================  ================  ==========
+========  ========  ===========  ================  ==================  =========
 
-``smoke`` takes 736 cycles, as on the RTL. Every row is of the release RTL.
-The builds of tbr_cmd, tbr_ing, tbr_disp, tbr_llr and tbr_egr found the
-testbench's objects in the compiler cache, and the others did not. The
-engine's netlist holds 94,471 cells, and its testbench build took 4.9 GB.
+The rows of tbr_cmd, tbr_ing, tbr_disp, tbr_srch, tbr_llr and tbr_egr are of
+the RTL at commit 7b76ece, which holds an ``ABORT`` write while its target
+epoch is in use. Their run time is that of ``make gate-smoke``, with its
+testbench build and both tests. The tbr_rot row is of the release RTL, whose
+tbr_rot is unchanged. It ran ``smoke`` only, its time is that of the
+testbench build alone, and its cells were not counted. ``smoke`` takes 736
+cycles, as on the RTL. tbr_disp and tbr_egr add 3 macros each. The engine's
+testbench build took 4.6 GB.
+
+Icarus Verilog 13 rejects the two variable indices in the package function
+``epoch_bit``, so the reset checks at 7b76ece compiled a copy of
+``rtl/tbr_pkg.sv`` in which that function sets the carrier's row with a
+shift. The testbenches use only the package's types and widths, and the
+netlists were synthesized from the package as committed.
 
 tbr_irc and tbr_qr are too large to simulate whole here (Icarus takes about
 13 KB per cell, and we allow it 4 GB), so they run as the netlists in
@@ -419,12 +431,12 @@ giving the cycles of each test):
 ==================  ==============================================  =======  =====  =============  ==========
 Netlist             Instance                                        Cells    Check  ``+no_reset``  Top level
 ==================  ==============================================  =======  =====  =============  ==========
-``tbr_irc``         Unit module, factor and multipliers as boxes     46,028   pass   fail, all      736, 1,734
+``tbr_irc``         Unit module, factor and multipliers as boxes     45,747   pass   fail, all      736, 1,734
 ``tbr_irc_factor``  ``u_factor``, steps and scaling as boxes        28,945   pass   fail, all      736, 1,734
 ``tbr_irc_step``    ``u_factor.g_step[0].u_step``, ``STEP=0``       19,018   pass   fail, 0 to 10  736, 1,734
 ``tbr_irc_lane``    ``u_factor.g_step[0].u_step.g_lane[0].u_lane``  78,591   pass   fail, 0 to 3   736, 1,734
 ``tbr_irc_scale``   ``u_factor.u_scale``                            229,872  pass   fail, 0 to 15  736, 1,734
-``tbr_irc_apply``   ``u_group_apply``, ``SIDE_W=2``                 158,194  pass   fail, 0 to 1   736, 1,734
+``tbr_irc_apply``   ``u_group_apply``, ``SIDE_W=2``                 158,173  pass   fail, 0 to 1   736, 1,734
 ``tbr_qr``          Unit module, scale, steps and output as boxes    1,611    pass   fail, all      736
 ``tbr_qr_scale``    ``u_scale``                                     55,626   pass   fail, all      736
 ``tbr_qr_step``     ``g_step[0].g_first.u_step``, ``STEP=0``        2,454    pass   fail, all      736
@@ -437,8 +449,15 @@ The shells add 18 macros (tbr_irc) and 9 (tbr_qr), and ``tbr_qr_pivot`` adds
 6. The ``tbr_qr_out`` runs are of the part with its side value registered.
 The step netlists keep their lanes, or their pivot and CORDIC stages, as
 black boxes. ``tbr_irc_apply`` is the group multiplier, whose side field is 2
-bits against 212 on the RE path. Every row is of the release RTL, or of an
-earlier text with the same logic for ``tbr_qr_scale`` and ``tbr_qr_pivot``.
+bits against 212 on the RE path. The ``tbr_irc`` and ``tbr_irc_apply`` rows
+are of the RTL at commit 7b76ece, where a clamped whitened sample marks the
+RE saturated. The other rows are of the release RTL, whose modules in these
+netlists are unchanged, or of an earlier text with the same logic for
+``tbr_qr_scale`` and ``tbr_qr_pivot``. At 7b76ece the top-level testbench
+reads bit 0 of the port ``o_pivot_flag`` of tbr_irc, which a small-build
+netlist declares as a single bit, so it does not build with a tbr_irc
+netlist in place. The two tbr_irc runs used a copy of the testbench that
+reads the same flag from the top level's net.
 ``irc_interferer`` compares 96 output beats against 4 for ``smoke``, and
 covers the group multiplier, the column issue and the whitened values. A
 tbr_irc testbench build took 5 to 31 minutes and up to 6.2 GB (``tbr_irc_scale``),
@@ -464,3 +483,6 @@ Not run
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five
   lanes, of its RE multiplier (``u_re_apply``), of the last step of tbr_qr and
   of its other 113 CORDIC stages. These stay at RTL level in all runs.
+- Gate-level runs at 7b76ece of tbr_rot, of the tbr_qr netlists and of the
+  tbr_irc factor netlists, whose modules are unchanged since the release, and
+  ``abort`` on tbr_rot and on any netlist of tbr_irc or tbr_qr.

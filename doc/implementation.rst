@@ -486,11 +486,10 @@ testbench build alone, and its cells were not counted. ``smoke`` takes 736
 cycles, as on the RTL. tbr_disp and tbr_egr add 3 macros each. The engine's
 testbench build took 4.6 GB.
 
-Icarus Verilog 13 rejects the two variable indices in the package function
-``epoch_bit``, so the reset checks at 7b76ece compiled a copy of
-``rtl/tbr_pkg.sv`` in which that function sets the carrier's row with a
-shift. The testbenches use only the package's types and widths, and the
-netlists were synthesized from the package as committed.
+The package function ``epoch_bit`` sets a carrier's row with a shift, because
+Icarus Verilog 13 rejects two variable indices. The reset checks compiled the
+package in that form, and the netlists were synthesized from the form of
+7b76ece, which indexes both dimensions and has the same logic.
 
 tbr_irc and tbr_qr are too large to simulate whole here (Icarus takes about
 13 KB per cell, and we allow it 4 GB), so they run as the netlists in
@@ -537,11 +536,9 @@ bits against 212 on the RE path. The ``tbr_irc`` and ``tbr_irc_apply`` rows
 are of the RTL at commit 7b76ece, where a clamped whitened sample marks the
 RE saturated. The other rows are of the release RTL, whose modules in these
 netlists are unchanged, or of an earlier text with the same logic for
-``tbr_qr_scale`` and ``tbr_qr_pivot``. At 7b76ece the top-level testbench
-reads bit 0 of the port ``o_pivot_flag`` of tbr_irc, which a small-build
-netlist declares as a single bit, so it does not build with a tbr_irc
-netlist in place. The two tbr_irc runs used a copy of the testbench that
-reads the same flag from the top level's net.
+``tbr_qr_scale`` and ``tbr_qr_pivot``. The top-level testbench reads the
+pivot flag from the top level's net, because a small-build netlist of tbr_irc
+declares its ``o_pivot_flag`` as a single bit.
 ``irc_interferer`` compares 96 output beats against 4 for ``smoke``, and
 covers the group multiplier, the column issue and the whitened values. A
 tbr_irc testbench build took 5 to 31 minutes and up to 6.2 GB (``tbr_irc_scale``),

@@ -140,7 +140,7 @@ of this RTL is not complete, as the known issues say.
 | Engine worst slack before placement, slow corner, 2.713 ns (release) | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner, 2.713 ns (release) | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
 | Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 18 of 18 pass: tbr_cmd, tbr_egr, tbr_disp and tbr_ing whole, and the parts tbr_srch_expand, tbr_list, tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_scale, tbr_qr_pivot, tbr_qr_cordic, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry. The shell of tbr_llr with its parts as blocks passes too (74,398 cells, +1,113 and +1,384 ps setup, +68 and +7 ps hold). The other shells are not routed (see the known issues) | `make pnr UNIT=<unit>`, each on its own, and `make pnr-shell UNIT=tbr_llr` |
-| Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` test (the tbr_irc netlists also in `irc_interferer`) | every control output known after reset, tests pass | all 7 units and the 12 netlists of tbr_irc and tbr_qr pass, and the check fails without reset on every netlist except `tbr_qr_cordic`, where it cannot fail | `make gate-check`, `make gate-smoke` |
+| Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` and `abort` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_srch, tbr_llr, tbr_egr and the netlists `tbr_irc` and `tbr_irc_apply` of commit 7b76ece pass, and each fails without reset. tbr_rot and the other ten netlists of tbr_irc and tbr_qr, whose modules are unchanged, passed on the release RTL (release) | `make gate-check`, `make gate-smoke` |
 | Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +74 and +396 ps, smallest link +605 ps | `make synth` |
 | Wall time of the whole-design synthesis and linked timing | well under two hours | 41 minutes on four cores (`taskset -c 0-3`) shared with builds of lower priority, beside a layout on the other four, 5,589 CPU seconds | `make synth` |
 | Proofs | | 29 pass, in `.ci/run` on commit 5a83d5d: 19 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |

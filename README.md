@@ -139,7 +139,8 @@ of this RTL is not complete, as the known issues say.
 | tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,340 and +1,488 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
 | Engine worst slack before placement, slow corner, 2.713 ns (release) | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner, 2.713 ns (release) | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
-| Layout, small build, every unit whole or by its parts | every net routed, no DRC, no negative setup or hold at either corner | 18 of 18 pass: tbr_cmd, tbr_egr, tbr_disp and tbr_ing whole, and the parts tbr_srch_expand, tbr_list, tbr_llr_leaf, tbr_llr_bit, tbr_rot_row, tbr_qr_scale, tbr_qr_pivot, tbr_qr_cordic, tbr_qr_out, tbr_irc_apply_row, tbr_irc_buffer, tbr_irc_lane_half, tbr_irc_scale_root and tbr_irc_scale_entry. The shell of tbr_llr with its parts as blocks passes too (74,398 cells, +1,113 and +1,384 ps setup, +68 and +7 ps hold). The other shells are not routed (see the known issues) | `make pnr UNIT=<unit>`, each on its own, and `make pnr-shell UNIT=tbr_llr` |
+| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 5 of 18 run on this RTL, all pass: tbr_cmd (+453 and +587 ps setup, +74 and +29 ps hold), tbr_egr (+346, +455, +42, +20), `tbr_srch_expand` (+49, +507, +36, +26), `tbr_llr_bit` (+872, +1,282, +78, +34) and `tbr_irc_scale_entry` (+46, +884, +83, +32). tbr_disp was stopped in detailed routing, and the other 12 units and parts and the shells have not been laid out again (see the known issues) | `make pnr UNIT=<unit>`, each on its own |
+| Abort and epoch paths across units, small build, with routed models of tbr_cmd and tbr_egr and synthesized ones of tbr_ing, tbr_disp, the engines and tbr_rot | 0 ps or more on every link, each unit within its own shares | every link passes at both corners, smallest +598 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,163 ps; the engine misses its own share of the period by 0.3 ps (`o_load_ready`), so the run fails | `make pnr-link` |
 | Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` and `abort` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_srch, tbr_llr, tbr_egr and the netlists `tbr_irc` and `tbr_irc_apply` of commit 7b76ece pass, and each fails without reset. tbr_rot and the other ten netlists of tbr_irc and tbr_qr, whose modules are unchanged, passed on the release RTL (release) | `make gate-check`, `make gate-smoke` |
 | Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +74 and +396 ps, smallest link +605 ps | `make synth` |
 | Wall time of the whole-design synthesis and linked timing | well under two hours | 41 minutes on four cores (`taskset -c 0-3`) shared with builds of lower priority, beside a layout on the other four, 5,589 CPU seconds | `make synth` |

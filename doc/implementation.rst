@@ -431,6 +431,31 @@ is the load ready that returns as load valid through tbr_disp. The top's
 wires are not placed and count as zero, and hold is reported but not judged,
 because the top has no clock tree of its own.
 
+Measured with ``make pnr-link LINK_ROUTED="tbr_cmd tbr_egr" LINK_SYNTH="tbr_ing
+tbr_disp tbr_srch tbr_rot"`` on commit 5a83d5d, because tbr_ing and tbr_disp
+have no layout of this RTL (slack in ps):
+
+===========================  ========  ========  =======  =======
+Link                         Setup WC  Setup BC  Hold WC  Hold BC
+===========================  ========  ========  =======  =======
+tbr_cmd to tbr_egr           1162.5    1802.0    254.9    310.2
+tbr_cmd to tbr_ing           1915.6    2219.9    239.4    211.8
+tbr_cmd to tbr_cmd           1687.0    1965.2    357.0    382.7
+tbr_cmd to tbr_disp          1495.2    1832.5    237.0    218.9
+tbr_cmd to engine            1694.4    1832.7    316.7    259.3
+tbr_cmd to tbr_rot           2069.7    2190.9    512.5    470.3
+tbr_disp to engine           2131.3    2247.3    123.3    106.0
+engine to tbr_disp           597.6     916.4     1593.2   1514.2
+engine to engine             796.9     916.6     1729.8   1687.7
+tbr_rot to tbr_disp          1938.7    2118.4    262.1    213.3
+===========================  ========  ========  =======  =======
+
+Every link passes, and the linked top has +450.0 and +677.8 ps of setup
+slack. The run fails nonetheless, because the small engine misses its own
+share of the period by 0.3 ps at WC, from the stage-4 error register to
+``o_load_ready`` (45% of the period as output delay). The same path is the
+assembled one from the engine to tbr_disp, which has 597.6 ps to spare.
+
 Gate-level simulation
 ---------------------
 

@@ -671,29 +671,28 @@ of the CPU times. Because the stages overlap, their wall times add up to
 more than the whole. The CPU sum divided by the core count is a lower bound
 on the wall time of a machine with fewer cores.
 
-The previous version's ``.ci/run`` on a clean clone used about 7,000 CPU
-seconds on 8 cores, of which its log gave 2,191 for the mutant stage, 2,024
-for the unit benches, 1,054 for the proofs and 1,240 for the top-level
-benches. The mutant stage, the proofs and the bench builds have since been
-made cheaper. ``.ci/run`` on a clean clone of this version, pinned to two
-cores (``taskset -c 0,1``, which gives ``JOBS=2``), took 2,359 s (39.3
-minutes) and 4,668 CPU seconds, with 96 passed, 0 failed and the 6 known
-issues failing as listed. Builds of lower priority ran on the machine's
-other cores at the time:
+At release 1.0, ``.ci/run`` on a clean clone pinned to two cores
+(``taskset -c 0,1``, ``JOBS=2``) took 2,359 s (39.3 minutes) and 4,668 CPU
+seconds. It has not been timed on two cores since. On commit 5a83d5d it ran
+on four cores (``taskset -c 4-7``, ``JOBS=3``) beside a synthesis and two
+layouts on the other cores, and took 1,712 s (28.5 minutes) and 6,493 CPU
+seconds, with 109 passed, 0 failed and the 5 known issues failing as listed:
 
 ============================================  ==========  ========
 Stage                                         CPU (s)     Wall (s)
 ============================================  ==========  ========
-``make lint``                                 31          138
-``make elab``                                 90          353
-``make formal``                               969         2,059
-``make tb-small``                             197         534
-``make tb-large``                             351         769
-``make test`` (unit benches and top level)    1,723       1,565
-``make coverage`` (unit benches included)     9           8
-``make mutants``                              1,298       2,005
+``make lint``                                 49          144
+``make elab``                                 176         392
+``make formal``                               1,433       1,689
+``make tb-small``                             275         441
+``make tb-large``                             479         596
+``make test`` (unit benches and top level)    2,275       1,089
+``make coverage`` (unit benches included)     13          13
+``make mutants``                              1,793       1,261
 ============================================  ==========  ========
 
-The stages overlap, so their wall times add up to more than the whole. On two
-cores the proofs and the mutants, which share the cores with the testbench
-builds and the tests, form the longest chains.
+The stages overlap, so their wall times add up to more than the whole. The
+CPU sum over four cores bounds a two-core run from below at about 54
+minutes, because the two cores run the proofs, the mutants and the tests one
+after another, so a two-core run of this version is likely to exceed the
+half-hour aim by more than the release did.

@@ -692,7 +692,5 @@ Stage                                         CPU (s)     Wall (s)
 ============================================  ==========  ========
 
 The stages overlap, so their wall times add up to more than the whole. The
-CPU sum over four cores bounds a two-core run from below at about 54
-minutes, because the two cores run the proofs, the mutants and the tests one
-after another, so a two-core run of this version is likely to exceed the
-half-hour aim by more than the release did.
+CPU sum divided by two cores gives about 54 minutes, a lower bound for a
+two-core run, against the aim of half an hour and the limit of 120 minutes.

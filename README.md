@@ -173,7 +173,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The engine proofs are bounded (depth 20 in the small build and 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (depths 16 and 12) and the tbr_ing progress proof (depth 40, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
 - The SVA copies of the proofs run in Verilator in the small build only, so the large build's properties (the two-carrier abort cases of tbr_disp with tbr_egr among them) are checked by the proofs alone.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.
-- `.ci/run` took 39.3 minutes on 2 cores at release, against the aim of half an hour, and has not been timed on 2 cores since. This RTL's run took 28.5 minutes on 4 cores.
+- `.ci/run` took 39.3 minutes on 2 cores at release, against the aim of half an hour, and has not been timed on 2 cores since. This RTL's run took 28.5 minutes and 6,493 CPU seconds on 4 cores, which bounds a 2-core run from below at about 54 minutes.
 
 py3gpp 0.6.0 has no 1024-QAM and its soft demodulator covers only QPSK and
 16-QAM, so the single-layer LLR check uses py3gpp's constellation points with

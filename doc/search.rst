@@ -311,7 +311,7 @@ Timing
 
 ``make synth-engine`` synthesizes one engine of the large build with Yosys
 (``read_slang``, ABC mapping to the ASAP7 RVT slow-corner libraries with a
-2,713 ps target and ABC's own buffering) and times the netlist with OpenSTA at
+2,712 ps target and ABC's own buffering) and times the netlist with OpenSTA at
 368.64 MHz. The clock is ideal, there are no wire parasitics, and inputs and
 outputs have zero external delay. The engine has 127,912 cells, 29,744 of them
 flops.
@@ -324,7 +324,8 @@ still ideal and nothing is routed. Buffer removal inside ``repair_timing`` is
 skipped, because it crashes the OpenROAD build that we use. The target reuses
 a netlist that is newer than the RTL and the synthesis scripts.
 
-We measured:
+We measured on the release RTL at 2,713 ps. Neither target has run since the
+engine gained its held-epoch output:
 
 ==========================================  =====================  ==========================
 Run                                         Worst slack            Failing endpoints
@@ -341,8 +342,8 @@ such case (slack 0.68 ns). The worst path through logic is the adder tree of
 the partial residual in stage 2, with 0.85 ns of slack. The list merges now
 keep at least 1.15 ns.
 
-After placement the engine meets 2,713 ps at the slow corner with 4 ps to
-spare, and ``repair_timing`` leaves no failing endpoint. The worst path runs
+On the release RTL, after placement, the engine met 2,713 ps at the slow
+corner with 4 ps to spare, and ``repair_timing`` leaves no failing endpoint. The worst path runs
 from the key of E1 (``s1_e_r``) through the comparators of the leaf column
 insertion and the select tree of its column into the stage 2 leaf register
 (``s2_leaf_r``). The margin is small, so any logic added to the stage 1 leaf

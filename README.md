@@ -136,7 +136,7 @@ of this RTL is not complete, as the known issues say.
 | Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers (release) | | 0.050%, 0.025%, 0 of groups; rank-2 75.7%, 90.5%, 96.9% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
 | tbr_qr latency and rate (release) | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
 | tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 77 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
-| tbr_qr size and slack, slow and fast corners | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,340 and +1,488 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
+| tbr_qr size and slack, slow and fast corners, shares of this RTL | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,068 and +1,216 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
 | Engine worst slack before placement, slow corner, 2.713 ns (release) | 0 ps or more | +0.08 ns | `make synth-engine` |
 | Engine worst slack after placement, slow corner, 2.713 ns (release) | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
 | Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 5 of 18 run on this RTL, all pass: tbr_cmd (+453 and +587 ps setup, +74 and +29 ps hold), tbr_egr (+346, +455, +42, +20), `tbr_srch_expand` (+49, +507, +36, +26), `tbr_llr_bit` (+872, +1,282, +78, +34) and `tbr_irc_scale_entry` (+46, +884, +83, +32). tbr_disp was stopped in detailed routing, and the other 12 units and parts and the shells have not been laid out again (see the known issues) | `make pnr UNIT=<unit>`, each on its own |

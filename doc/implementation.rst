@@ -142,33 +142,32 @@ under each RAM owner (``MACRO_OWNERS_<unit>``). It fails on a latch, a
 negative setup slack or an owner without a macro. tbr_list is synthesized
 inside tbr_srch.
 
-Measured with ``make synth``, whose netlists of tbr_irc, tbr_qr and the
-engine are checked by ``make synth-abstract`` inside it, and with
-``make synth-unit`` on the netlists of the same run for the other units
-(large build, 40% on every port, slack in ps, hold before any repair,
+Measured with ``make synth`` on commit 5a83d5d, whose netlists of tbr_irc,
+tbr_qr and the engine are checked by ``make synth-abstract`` inside it, and
+with ``make synth-unit`` on the netlists of the same run for the other units
+(large build, port shares above, slack in ps, hold before any repair,
 "Internal" is register to register at WC):
 
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 Unit      Cells      Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal  Result
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
-tbr_cmd   9,197      1,590   0       195.9     379.7     38.4     -6.4     1918.4    pass
-tbr_ing   32,268     5,603   0       982.1     1316.9    37.8     -6.8     1728.9    pass
-tbr_irc   1,155,798  57,833  22      556.9     1204.9    0.0      -6.8     1281.8    pass
-tbr_qr    1,489,863  98,737  48      1339.6    1488.2    32.6     -6.4     1532.4    pass
-tbr_rot   118,881    17,600  8       1152.6    1420.9    0.0      0.0      1152.6    pass
-tbr_disp  37,391     6,230   14      114.8     336.6     0.0      -6.4     1357.1    pass
-tbr_srch  149,726    29,849  0       229.4     391.1     64.9     5.5      1072.6    pass
-tbr_llr   292,439    19,738  0       828.7     1251.2    37.8     -6.8     993.1     pass
-tbr_egr   24,538     3,452   12      301.9     425.9     0.0      -6.4     1383.9    pass
+tbr_cmd   10,463     1,752   0       407.8     628.9     38.4     -6.4     1923.8    pass
+tbr_ing   32,181     5,603   0       709.0     765.8     37.8     -6.8     1743.3    pass
+tbr_irc   1,154,417  57,848  22      363.5     959.4     0.0      -6.8     1344.1    pass
+tbr_qr    1,489,863  98,737  48      1067.8    1216.4    32.6     -6.4     1531.4    pass
+tbr_rot   118,881    17,600  8       375.4     606.7     0.0      0.0      1151.6    pass
+tbr_disp  37,473     6,246   14      327.2     438.6     0.0      -6.8     1355.1    pass
+tbr_srch  149,801    29,865  0       31.5      576.7     37.8     -6.8     1053.4    pass
+tbr_llr   not run  
+tbr_egr   not run  
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 
-Every row reads the release RTL. The smallest margin, in tbr_disp from
-``i_epoch`` to ``o_search``, is on a path through the unit without a
-register, which these constraints left 20% of the period. The engine's worst
-path (``i_epoch`` to ``o_load_ready``) is of the same kind. The 48 macros of
-tbr_qr are 26 for the reorder RAMs, 6 for the tag delay lines, 2 for the
-sideband and 14 for the output buffer, and its CORDIC data path holds 80% of
-its cells.
+The own checks of tbr_llr and tbr_egr were not run on this RTL, because the
+session ended first. Their netlists entered the linked timing, which passes.
+The smallest margin is the engine's, from its stage-4 error register to
+``o_load_ready``, which has 55% of the period. The 48 macros of tbr_qr are 26
+for the reorder RAMs, 6 for the tag delay lines, 2 for the sideband and 14
+for the output buffer, and its CORDIC data path holds 80% of its cells.
 
 Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -214,38 +213,38 @@ Yosys took 26 minutes on tbr_irc (2.6 GB), 12 on tbr_llr, 10 on tbr_rot, 9 on
 tbr_srch and up to 2 on each other unit. No process of the run went past
 9.6 GB.
 
-Measured with ``make synth`` (40% on every port, slack in ps, before
+Measured with ``make synth`` on commit 5a83d5d (port shares above, slack in ps, before
 placement, hold reported only, ``u_srch`` for the sixteen ``g_engine.u_srch``):
 
 =================================  ================================  ========  ========  =======  =======
 Link                               Signals                           Setup WC  Setup BC  Hold WC  Hold BC
 =================================  ================================  ========  ========  =======  =======
-``u_cmd`` to ``u_ing``             Descriptor view, epochs, abort    1554.8    2148.2    157.6    77.7
-``u_ing`` to ``u_cmd``             Descriptor pop, framing counts    1947.4    2341.2    111.6    54.7
-``u_ing`` to ``u_irc``             Group and RE records              1139.6    2053.6    92.7     18.7
-``u_irc`` to ``u_ing``             Group and RE ready                2029.4    2187.2    277.5    250.8
-``u_irc`` to ``u_cmd``             Pivot flags                       2564.9    2592.7    107.0    96.6
-``u_irc`` to ``u_qr``              Whitened group record             2346.5    2361.7    201.9    175.1
-``u_qr`` to ``u_irc``              Group ready                       2408.8    2496.6    185.8    155.4
-``u_irc`` to ``u_rot``             Whitened RE record                2244.2    2374.6    217.7    169.4
-``u_rot`` to ``u_irc``             RE ready                          2247.1    2491.2    197.7    92.3
-``u_qr`` to ``u_rot``              QR record                         2307.1    2463.9    128.8    107.8
-``u_rot`` to ``u_qr``              QR ready                          2274.6    2499.1    195.9    94.1
-``u_rot`` to ``u_disp``            Rotated RE record                 1688.5    2244.1    119.5    31.1
-``u_disp`` to ``u_rot``            Rotated RE ready                  2128.9    2431.4    249.2    123.1
-``u_cmd`` to ``u_disp``            Epochs                            1401.3    1937.7    149.7    77.1
-``u_disp`` to ``u_srch``           Search record, load valid         1849.2    2299.9    187.9    94.4
-``u_srch`` to ``u_disp``           Load ready                        604.5     1023.2    1407.2   1302.0
-``u_cmd`` to ``u_srch``            Epochs                            1636.1    2052.4    249.8    122.6
-``u_srch`` to ``u_llr``            Results                           1645.8    2071.7    327.2    292.9
-``u_llr`` to ``u_srch``            Result ready                      1590.3    2168.3    181.2    86.0
-``u_cmd`` to ``u_llr``             Epochs                            2222.2    2478.6    274.8    138.5
-``u_disp`` to ``u_llr``            Erased RE bypass                  2002.5    2370.5    133.4    65.6
-``u_llr`` to ``u_disp``            Refund                            1344.9    2056.4    161.4    76.4
-``u_llr`` to ``u_egr``             LLR record                        1593.0    2235.2    110.1    26.9
-``u_cmd`` to ``u_egr``             Epochs, abort                     1008.1    1889.9    149.6    77.1
-``u_egr`` to ``u_cmd``             Abort done, counter events        1747.9    2247.7    163.2    78.8
-``u_egr`` to ``u_disp``            Slot free                         2139.4    2440.1    198.2    94.1
+``u_cmd`` to ``u_ing``             Descriptor view, epochs, abort      1837.0    2289.2    110.7     54.9
+``u_ing`` to ``u_cmd``             Descriptor pop, framing counts      1928.0    2336.2    111.6     54.7
+``u_ing`` to ``u_irc``             Group and RE records                1198.9    2070.0     92.7     18.7
+``u_irc`` to ``u_ing``             Group and RE ready                  2008.4    2166.4    299.0    268.3
+``u_irc`` to ``u_cmd``             Pivot flags                         2563.9    2591.7    107.0     96.6
+``u_irc`` to ``u_qr``              Whitened group record               2345.5    2360.7    201.9    175.1
+``u_qr`` to ``u_irc``              Group ready                         2407.8    2495.6    185.8    155.4
+``u_irc`` to ``u_rot``             Whitened RE record                  2243.2    2373.6    217.7    169.4
+``u_rot`` to ``u_irc``             RE ready                            2246.1    2490.2    197.7     92.3
+``u_qr`` to ``u_rot``              QR record                           2306.1    2462.9    128.8    107.8
+``u_rot`` to ``u_qr``              QR ready                            2273.6    2498.1    195.9     94.1
+``u_rot`` to ``u_disp``            Rotated RE record                   1637.3    2220.4    119.5     31.1
+``u_disp`` to ``u_rot``            Rotated RE ready                    2114.8    2424.0    259.2    127.4
+``u_cmd`` to ``u_disp``            Epochs                              1419.7    1900.9    149.1     75.9
+``u_disp`` to ``u_srch``           Search record, load valid           1872.5    2308.6    190.1     95.7
+``u_srch`` to ``u_disp``           Load ready                           484.0     889.3   1597.4   1526.1
+``u_cmd`` to ``u_srch``            Epochs                              1762.5    2066.0    225.9    111.6
+``u_srch`` to ``u_llr``            Results                             1726.0    2117.9    283.7    257.6
+``u_llr`` to ``u_srch``            Result ready                        1662.9    2202.4    172.1     81.7
+``u_cmd`` to ``u_llr``             Epochs                              2223.9    2478.9    263.1    131.5
+``u_disp`` to ``u_llr``            Erased RE bypass                    2052.9    2392.0    133.4     65.6
+``u_llr`` to ``u_disp``            Refund                              1503.1    2129.2    163.8     76.4
+``u_llr`` to ``u_egr``             LLR record                          1590.2    2233.6    110.1     26.9
+``u_cmd`` to ``u_egr``             Epochs, abort                       1280.4    2014.5    149.1     75.1
+``u_egr`` to ``u_cmd``             Abort done, counter events          1680.4    2207.2    177.2     84.5
+``u_egr`` to ``u_disp``            Slot free                           2139.6    2438.5    200.4     95.2
 =================================  ================================  ========  ========  =======  =======
 
 The smallest link margin runs from the load ready of an engine into the

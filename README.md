@@ -142,8 +142,8 @@ of this RTL is not complete, as the known issues say.
 | Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 5 of 18 run on this RTL, all pass: tbr_cmd (+453 and +587 ps setup, +74 and +29 ps hold), tbr_egr (+346, +455, +42, +20), `tbr_srch_expand` (+49, +507, +36, +26), `tbr_llr_bit` (+872, +1,282, +78, +34) and `tbr_irc_scale_entry` (+46, +884, +83, +32). tbr_disp was stopped in detailed routing, and the other 12 units and parts and the shells have not been laid out again (see the known issues) | `make pnr UNIT=<unit>`, each on its own |
 | Abort and epoch paths across units, small build, with routed models of tbr_cmd and tbr_egr and synthesized ones of tbr_ing, tbr_disp, the engines and tbr_rot | 0 ps or more on every link, each unit within its own shares | every link passes at both corners, smallest +598 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,163 ps; the engine misses its own share of the period by 0.3 ps (`o_load_ready`), so the run fails | `make pnr-link` |
 | Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` and `abort` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_srch, tbr_llr, tbr_egr and the netlists `tbr_irc` and `tbr_irc_apply` of commit 7b76ece pass, and each fails without reset. tbr_rot and the other ten netlists of tbr_irc and tbr_qr, whose modules are unchanged, passed on the release RTL (release) | `make gate-check`, `make gate-smoke` |
-| Linked large build, worst setup slack at the slow and fast corners, every link timed | 0 ps or more | +74 and +396 ps, smallest link +605 ps | `make synth` |
-| Wall time of the whole-design synthesis and linked timing | well under two hours | 41 minutes on four cores (`taskset -c 0-3`) shared with builds of lower priority, beside a layout on the other four, 5,589 CPU seconds | `make synth` |
+| Linked large build, worst setup slack at the slow and fast corners, every link timed, shares of this RTL | 0 ps or more | +484 and +889 ps, the smallest link (engine load ready into the tbr_disp pool) | `make synth` |
+| Wall time of the whole-design synthesis and linked timing | well under two hours | 68 minutes on four cores (`taskset -c 0-3`) beside `.ci/run` and two layouts on the other four, 10,485 CPU seconds (release: 41 minutes, 5,589 CPU seconds) | `make synth` |
 | Proofs | | 29 pass, in `.ci/run` on commit 5a83d5d: 19 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
 | Line and branch coverage, cover points | 90%, every point | 98.7% lines (3,238 of 3,281), 97.0% branches (905 of 933), 69 of 69 points, in `.ci/run` on commit 5a83d5d | `make coverage` |
 | Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive, in `.ci/run` on commit 5a83d5d | `make mutants` |

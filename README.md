@@ -158,6 +158,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run).
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The layouts of this RTL are not complete. With the extracted parasitics read back and the new port shares, tbr_cmd, tbr_egr and the parts `tbr_srch_expand`, `tbr_llr_bit` and `tbr_irc_scale_entry` pass (`doc/implementation.rst`, Layout). tbr_disp was stopped in detailed routing, and tbr_ing, `tbr_list`, `tbr_llr_leaf`, `tbr_rot_row`, the four tbr_qr parts, `tbr_irc_apply_row`, `tbr_irc_buffer`, `tbr_irc_lane_half`, `tbr_irc_scale_root` and the shells of tbr_llr and tbr_rot have not been laid out again. Their earlier verdicts were timed without wires and at 2,713 ps, so they have none that counts. At release these runs took 13 to 238 minutes each, and `tbr_list` needs 16.3 GB.
+- `make synth` on this RTL passes its linked timing, but the own checks of tbr_llr and tbr_egr (`make synth-unit`) were not run on it.
 - The engine has not been placed again (`make place-engine`) since it gained its held-epoch output and the period became 2,712 ps. At release it met 368.64 MHz with 4 ps to spare.
 - `make pnr-link` times the abort and epoch paths across units with routed models of tbr_cmd and tbr_egr only. tbr_ing and tbr_disp enter with models of their synthesis, and the engine and tbr_rot always do, because they are not laid out whole.
 - The parts of split units keep 40% of the period on every port, so their port budgets do not add up. The paths between the parts of a unit are timed only by `make synth`, before placement. The port shares also assume that the reset reaches the block from a synchronizer flop on the block's clock and crosses the top's buffer tree in at most 407 ps, which no run checks.

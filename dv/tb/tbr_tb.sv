@@ -656,10 +656,8 @@ module tbr_tb;
           if (pwdata[c] && pstrb[0]) begin
             aborted[c] = 1'b1;
             abort_count[c]++;
+            if (abort_exact) cut_owed(c, m_tvalid && !m_tready && int'(m_tid) == c);
           end
-        if (abort_exact)
-          for (int c = 0; c < CARRIERS; c++)
-          if (pwdata[c] && pstrb[0]) cut_owed(c, m_tvalid && !m_tready && int'(m_tid) == c);
         for (int c = 0; c < CARRIERS; c++) begin
           abort_offered[c] = m_tvalid && int'(m_tid) == c;
           abort_offered_beat[c].data = m_tdata;
@@ -981,11 +979,15 @@ module tbr_tb;
     return d;
   endfunction
 
-  task automatic push(input int c, input desc_s d, output int status);
+  task automatic staging_write(input int c, input desc_s d);
     apb_write(tb_reg_addr("DESC0", c), tb_reg_desc0(d.symbol, d.first_sc, d.num_re));
     apb_write(tb_reg_addr("DESC1", c), tb_reg_desc1(
               d.layers, d.rx, d.qam, d.group, d.list, d.llr_shift, d.irc));
     apb_write(tb_reg_addr("DESC2", c), tb_reg_desc2(d.cap));
+  endtask
+
+  task automatic push(input int c, input desc_s d, output int status);
+    staging_write(c, d);
     apb_write(tb_reg_addr("PUSH", c), 1);
     apb_read(tb_reg_addr("PUSH_STATUS", c), status);
   endtask

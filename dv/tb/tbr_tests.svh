@@ -1697,13 +1697,6 @@ task automatic release_header(input int c, input longint base, input int release
   if (hdr_seen[c] != seen) header_at = cycle;
 endtask
 
-task automatic staging_write(input int c, input desc_s d);
-  apb_write(tb_reg_addr("DESC0", c), tb_reg_desc0(d.symbol, d.first_sc, d.num_re));
-  apb_write(tb_reg_addr("DESC1", c), tb_reg_desc1(
-            d.layers, d.rx, d.qam, d.group, d.list, d.llr_shift, d.irc));
-  apb_write(tb_reg_addr("DESC2", c), tb_reg_desc2(d.cap));
-endtask
-
 task automatic push_header_run(input int c, input int release_at, output longint delta);
   desc_s d = make_desc(5, 8, 1, 2, 4, 4);
   longint base, done_at, header_at;
@@ -3078,10 +3071,7 @@ localparam int PUSH_WAIT = 12;
 task automatic repeat_push(input longint zero, input longint done, input desc_s d);
   int status;
   at_cycle(zero, done - longint'(PUSH_WAIT) - 8);
-  apb_write(tb_reg_addr("DESC0", 0), tb_reg_desc0(d.symbol, d.first_sc, d.num_re));
-  apb_write(tb_reg_addr("DESC1", 0), tb_reg_desc1(
-            d.layers, d.rx, d.qam, d.group, d.list, d.llr_shift, d.irc));
-  apb_write(tb_reg_addr("DESC2", 0), tb_reg_desc2(d.cap));
+  staging_write(0, d);
   fork
     apb_write(tb_reg_addr("PUSH", 0), 1);
     begin

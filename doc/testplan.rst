@@ -431,6 +431,35 @@ long run is marked as such.
        model must mark exactly them, ``CNT_SAT`` must count them, cause 2
        must set and their LLRs must leave attenuated
      - saturation, whitening review
+   * - ``irc_sat_boundary``
+     - both
+     - The same covariance. The testbench works out the whitening matrix
+       from the whitening note and sets y, and in four groups H column 0, so
+       that a part of the whitened vector lands exactly on 32,767 or
+       -32,768, or one LSB beyond. Input samples of -32,767, -32,768 and
+       32,767 and the ``irc_clamp`` vectors follow. The model must mark
+       exactly the REs beyond the s16 range or on the input rule. This test
+       and the three below read ``CNT_SAT`` and cause 2 after every job
+     - saturation
+   * - ``irc_sat_unused``
+     - both
+     - The ``irc_clamp`` vector in every H column from ``layers`` up, at 1
+       layer on 2 antennas and 2 layers on 4. No RE is saturated and the
+       output equals that of the same draw with those columns clear. The
+       vector in column 0 then saturates every RE
+     - saturation
+   * - ``irc_sat_off``
+     - both
+     - The samples of the two tests above with irc=0. Only the REs on the
+       input rule are saturated
+     - saturation
+   * - ``irc_sat_wide``
+     - large
+     - 4 layers on 4 antennas on both carriers at once, with a clamped y and
+       a clamped H column on either carrier or on neither, over four passes.
+       The counters equal the model's, and a carrier's output is
+       bit-identical in every pass in which its own job is the same
+     - saturation, robustness
    * - ``hol_drain``
      - large
      - Sink held off for 1,500 cycles, then at least 51 REs in 64 cycles

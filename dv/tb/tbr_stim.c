@@ -427,6 +427,164 @@ int tb_stim_clamp_packet(int carrier, int symbol, int qam, int group) {
   return (int)(queue_tail - queue_head - before);
 }
 
+/* SATURATION CORNERS
+ * Packets on the covariance above, with antennas 2 and 3 correlated like 0
+ * and 1 when rx is 4. The testbench sets single sample parts of y or of an H
+ * column before the packet is built. Every other sample is drawn as in
+ * tb_stim_packet, and the mode draws no random numbers, so one seed gives the
+ * same samples with irc=0 and irc=1. */
+#define CORNER_PUTS 64
+#define CORNER_X0 16000
+
+typedef struct {
+  int channel; /* 1 for H column `column` of group `index`, 0 for y of RE `index` */
+  int index;
+  int column;
+  int antenna;
+  int imag;
+  int value;
+} corner_put;
+
+static corner_put corner[CORNER_PUTS];
+static int corner_count;
+
+void tb_stim_corner_clear(void) { corner_count = 0; }
+
+int tb_stim_corner_put(int channel, int index, int column, int antenna, int imag, int value) {
+  if (corner_count == CORNER_PUTS || antenna < 0 || antenna >= STIM_RX || column < 0 ||
+      column >= STIM_LAYERS || value < -32768 || value > 32767)
+    return 0;
+  corner_put p = {channel != 0, index, column, antenna, imag != 0, value};
+  corner[corner_count++] = p;
+  return 1;
+}
+
+static int corner_bitlen(uint64_t v) {
+  int n = 0;
+  for (; v; v >>= 1) n++;
+  return n;
+}
+
+static int64_t corner_rnd(int64_t v, int n) { return (v + ((int64_t)1 << (n - 1))) >> n; }
+
+static int64_t corner_limit(int64_t v, int64_t low, int64_t high) {
+  return v < low ? low : v > high ? high : v;
+}
+
+static int64_t corner_rsqrt(int64_t x) {
+  int64_t y0 = (int64_t)floor(524288.0 / sqrt((double)(2 * (x >> 9) + 1)) + 0.5);
+  int64_t v = 3 * 65536 - ((x * ((y0 * y0) >> 16)) >> 14);
+  return corner_limit((y0 * v) >> 17, 0, 65535);
+}
+
+/* W00, W10 and W11 of the covariance of antennas 0 and 1, worked through the
+ * whitening note for this real covariance alone, so that an aim does not rest
+ * on the model. W is real, so each part of a whitened vector comes from the
+ * same part of the input. */
+static void corner_white(int64_t w[3]) {
+  const int64_t a_max = ((int64_t)1 << 30) - 1;
+  int z = corner_bitlen(CLAMP_D) - 1;
+  int t = z >= 28 ? (z - 28) / 2 : -((29 - z) / 2);
+  int64_t d = t >= 0 ? (int64_t)CLAMP_D >> (2 * t) : (int64_t)CLAMP_D << (-2 * t);
+  int64_t b = t >= 0 ? (int64_t)CLAMP_B01 >> (2 * t) : (int64_t)CLAMP_B01 << (-2 * t);
+  b = corner_limit(b, -a_max, a_max);
+  int64_t phi = d >> 20 > 1 ? d >> 20 : 1;
+
+  /* Elimination of column 0 */
+  int64_t p0 = d < phi ? phi : d;
+  int s0 = corner_bitlen((uint64_t)p0);
+  int64_t a11 = corner_limit((p0 * d - b * b) >> s0, -a_max, a_max);
+  int64_t e10 = corner_limit((-b * ((int64_t)1 << 20)) >> s0, -a_max, a_max);
+  int64_t e11 = corner_limit((p0 << 20) >> s0, -a_max, a_max);
+  int64_t p1 = a11 < phi ? phi : a11;
+
+  /* Row scales */
+  int64_t big[2] = {p0 << 20, p1 * e11}, scale[2];
+  int exponent[2];
+  for (int i = 0; i < 2; i++) {
+    exponent[i] = (corner_bitlen((uint64_t)big[i]) - 1) / 2;
+    int64_t m = 2 * exponent[i] >= 30 ? big[i] >> (2 * exponent[i] - 30)
+                                      : big[i] << (30 - 2 * exponent[i]);
+    scale[i] = corner_rsqrt(m >> 16);
+  }
+  int e_min = exponent[0] < exponent[1] ? exponent[0] : exponent[1];
+  int64_t v[3] = {(((int64_t)1 << 20) * scale[0]) >> (exponent[0] - e_min),
+                  (e10 * scale[1]) >> (exponent[1] - e_min),
+                  (e11 * scale[1]) >> (exponent[1] - e_min)};
+  uint64_t bits = 0;
+  for (int k = 0; k < 3; k++) bits |= (uint64_t)(v[k] < 0 ? -v[k] : v[k]);
+  int h = corner_bitlen(bits) - 15;
+  for (int k = 0; k < 3; k++) w[k] = corner_limit(corner_rnd(v[k], h), -32768, 32767);
+}
+
+/* Sets antennas 0 and 1 of one part of y or of an H column so that part 1 of
+ * its whitened vector, rnd(W10 x0 + W11 x1, 15), equals target. x0 is fixed
+ * and opposes the sign of the target, and x1 is the smallest value that
+ * reaches it. Returns 0 when the aim misses or needs a sample at the input
+ * rule. */
+int tb_stim_corner_aim(int channel, int index, int column, int imag, int target) {
+  int64_t w[3];
+  corner_white(w);
+  int64_t x0 = target < 0 ? CORNER_X0 : -CORNER_X0;
+  int64_t low = (int64_t)target * 32768 - 16384 - w[1] * x0;
+  if (w[2] <= 0) return 0;
+  int64_t x1 = low >= 0 ? (low + w[2] - 1) / w[2] : -((-low) / w[2]);
+  if (corner_rnd(w[1] * x0 + w[2] * x1, 15) != target || x1 <= -32768 || x1 >= 32767) return 0;
+  return tb_stim_corner_put(channel, index, column, 0, imag, (int)x0) &&
+         tb_stim_corner_put(channel, index, column, 1, imag, (int)x1);
+}
+
+static void corner_apply_y(int re, uint32_t *words) {
+  for (int k = 0; k < corner_count; k++) {
+    const corner_put *p = &corner[k];
+    if (p->channel || p->index != re) continue;
+    uint32_t part = (uint32_t)(uint16_t)(int16_t)p->value;
+    uint32_t *word = &words[p->antenna];
+    *word = p->imag ? (*word & 0xFFFFu) | (part << 16) : (*word & 0xFFFF0000u) | part;
+  }
+}
+
+int tb_stim_corner_packet(int carrier, int symbol, int num_re, int layers, int rx, int qam, int group,
+                          int irc) {
+  long before = queue_tail - queue_head;
+  int groups = num_re / group;
+
+  packet_re = 0;
+  packet_irc = irc;
+  header_beat(carrier, symbol);
+  for (int gi = 0; gi < groups; gi++) {
+    stim_group g;
+    make_group(&g, layers, rx, 0);
+    for (int k = 0; k < corner_count; k++) {
+      const corner_put *p = &corner[k];
+      if (!p->channel || p->index != gi) continue;
+      if (p->imag) g.h_im[p->antenna][p->column] = p->value / STIM_AMP;
+      else g.h_re[p->antenna][p->column] = p->value / STIM_AMP;
+    }
+    channel_beats(&g, layers, rx, gi, carrier);
+
+    if (irc) {
+      uint32_t words[16] = {0};
+      for (int r = 0; r < rx; r++) words[r] = CLAMP_D;
+      words[4] = CLAMP_B01;
+      if (rx == 4) words[14] = CLAMP_B01;
+      emit(words, 0, 2, gi, carrier, 0);
+      emit(words + 8, 0, 2, gi, carrier, 0);
+    }
+
+    for (int k = 0; k < group; k += 2) {
+      uint32_t words[8] = {0};
+      int res = k + 1 < group ? 2 : 1;
+      for (int j = 0; j < res; j++) {
+        make_re(&g, layers, rx, qam, irc, words + 4 * j);
+        corner_apply_y(gi * group + k + j, words + 4 * j);
+      }
+      emit(words, gi == groups - 1 && k + 2 >= group, 3, gi, carrier, res);
+    }
+  }
+  return (int)(queue_tail - queue_head - before);
+}
+
 /* RE beats with no header, the last one with TLAST if asked */
 int tb_stim_junk(int carrier, int beats, int tlast) {
   for (int k = 0; k < beats; k++) {

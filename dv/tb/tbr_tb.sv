@@ -75,6 +75,32 @@ module tbr_tb;
     input int qam,
     input int group
   );
+  import "DPI-C" function void tb_stim_corner_clear();
+  import "DPI-C" function int tb_stim_corner_put(
+    input int channel,
+    input int index,
+    input int column,
+    input int antenna,
+    input int imag,
+    input int value
+  );
+  import "DPI-C" function int tb_stim_corner_aim(
+    input int channel,
+    input int index,
+    input int column,
+    input int imag,
+    input int target
+  );
+  import "DPI-C" function int tb_stim_corner_packet(
+    input int carrier,
+    input int symbol,
+    input int num_re,
+    input int layers,
+    input int rx,
+    input int qam,
+    input int group,
+    input int irc
+  );
   import "DPI-C" function int tb_stim_random(input int range);
   import "DPI-C" function int tb_timing_random(input int range);
   import "DPI-C" function void tb_timing_seed(input longint seed);

@@ -3695,6 +3695,266 @@ task automatic test_abort_storm();
           hits, held, owed_runs, beside));
 endtask
 
+// SATURATION CORNERS
+// Jobs on the covariance of irc_clamp. tb_stim_corner_aim places part 1 of a
+// whitened y or H column of antennas 0 and 1 on an exact value, from its own
+// working of the whitening note. Each job names the REs that must leave
+// saturated, and the model must flag exactly those, so a rule missing from
+// both the model and the block still fails. The scoreboard holds every LLR to
+// the model's, and CNT_SAT and cause 2 are read after every job.
+localparam int CORNER_Y = 0;
+localparam int CORNER_H = 1;
+localparam int CORNER_REAL = 0;
+localparam int CORNER_IMAG = 1;
+localparam int CORNER_TOP = 32767;
+localparam int CORNER_BOTTOM = -32768;
+localparam int CORNER_CLIP = 20000;  // irc_clamp's vector, whitened part 1 of 35,266
+localparam int CORNER_BOUNDARY_RES = 28;
+
+int corner_first[CARRIERS];  // model index of the carrier's next RE
+int corner_counted[CARRIERS];  // saturated REs the carrier has sent
+
+function automatic void corner_start();
+  tb_stim_corner_clear();
+  for (int c = 0; c < CARRIERS; c++) begin
+    corner_first[c]   = 0;
+    corner_counted[c] = 0;
+  end
+endfunction
+
+function automatic void corner_put(int channel, int index, int column, int antenna, int imag,
+                                   int value);
+  if (tb_stim_corner_put(channel, index, column, antenna, imag, value) == 0)
+    error($sformatf("sample part %0d of antenna %0d could not be set to %0d", imag, antenna, value));
+endfunction
+
+function automatic void corner_aim(int channel, int index, int imag, int target);
+  if (tb_stim_corner_aim(channel, index, 0, imag, target) == 0)
+    error($sformatf("whitened part %0d of %s %0d could not be placed on %0d", imag,
+                    channel == CORNER_H ? "group" : "RE", index, target));
+endfunction
+
+// irc_clamp's vector in the real parts of one antenna pair
+function automatic void corner_clip(int channel, int index, int column, int pair);
+  corner_put(channel, index, column, 2 * pair, CORNER_REAL, -CORNER_CLIP);
+  corner_put(channel, index, column, 2 * pair + 1, CORNER_REAL, CORNER_CLIP);
+endfunction
+
+function automatic desc_s corner_desc(int symbol, int num_re, int layers, int rx, int qam,
+                                      int irc);
+  desc_s d = make_desc(symbol, num_re, layers, rx, qam, 4);
+  d.irc = irc;
+  d.llr_shift = 1;
+  return d;
+endfunction
+
+// Seven groups of four REs, 1 layer on 2 antennas. Group 0 aims y and groups
+// 1 to 4 aim H column 0, each on the largest or smallest s16 value or one LSB
+// beyond it. Group 5 holds input samples next to and on the input rule, with
+// the second antenna chosen so that whitening clamps nothing, and irc_clamp's
+// vector as the y of RE 23. Group 6 has that vector in H column 0.
+function automatic void corner_boundary(input int irc, output int want[$]);
+  tb_stim_corner_clear();
+  corner_aim(CORNER_Y, 0, CORNER_REAL, CORNER_TOP);
+  corner_aim(CORNER_Y, 1, CORNER_REAL, CORNER_TOP + 1);
+  corner_aim(CORNER_Y, 2, CORNER_IMAG, CORNER_BOTTOM);
+  corner_aim(CORNER_Y, 3, CORNER_IMAG, CORNER_BOTTOM - 1);
+  corner_aim(CORNER_H, 1, CORNER_REAL, CORNER_TOP);
+  corner_aim(CORNER_H, 2, CORNER_REAL, CORNER_TOP + 1);
+  corner_aim(CORNER_H, 3, CORNER_IMAG, CORNER_BOTTOM);
+  corner_aim(CORNER_H, 4, CORNER_IMAG, CORNER_BOTTOM - 1);
+
+  corner_put(CORNER_Y, 20, 0, 0, CORNER_REAL, -32767);
+  corner_put(CORNER_Y, 20, 0, 1, CORNER_REAL, -30000);
+  corner_put(CORNER_Y, 21, 0, 0, CORNER_REAL, -32768);
+  corner_put(CORNER_Y, 21, 0, 1, CORNER_REAL, -30000);
+  corner_put(CORNER_Y, 22, 0, 0, CORNER_IMAG, 30000);
+  corner_put(CORNER_Y, 22, 0, 1, CORNER_IMAG, 32767);
+  corner_clip(CORNER_Y, 23, 0, 0);
+  corner_clip(CORNER_H, 6, 0, 0);
+
+  if (irc != 0) want = '{1, 3, 8, 9, 10, 11, 16, 17, 18, 19, 21, 22, 23, 24, 25, 26, 27};
+  else want = '{21, 22};
+endfunction
+
+// Pushes d on carrier c and queues its packet, drawn from seed with the
+// samples set since the last clear
+task automatic corner_send(input int c, input desc_s d, input int seed);
+  push_ok(c, d);
+  tb_stim_seed(64'(seed));
+  tb_stim_option("snr_db", 30.0);
+  void'(tb_stim_corner_packet(c, d.symbol, d.num_re, d.layers, d.rx, d.qam, d.group, d.irc));
+endtask
+
+// Run after a drain. Checks the model's flags of carrier c's next num_re REs
+// against want, reads CNT_SAT and cause 2 against the model and the count,
+// and clears the cause for the next job.
+task automatic corner_check(input int c, input int num_re, input int want[$], input string what);
+  int sat, rank, cap, pos, count, status;
+  int cause = tb_reg_irq_bit(c, 2);
+  for (int i = 0; i < num_re; i++) begin
+    bit must = 1'b0;
+    foreach (want[k]) if (want[k] == i) must = 1'b1;
+    if (tbr_dpi_model_re_flags(model, c, corner_first[c] + i, sat, rank, cap, pos) == 0)
+      error($sformatf("%s, carrier %0d: the model gave no RE %0d", what, c, i));
+    else if (sat != int'(must))
+      error($sformatf("%s, carrier %0d RE %0d: model saturation %0d, expected %0d", what, c, i,
+                      sat, must));
+  end
+  corner_first[c] += num_re;
+  corner_counted[c] += want.size();
+
+  apb_read_mask(tb_reg_addr("CNT_SAT", c), -1, count);
+  if (count != corner_counted[c])
+    error($sformatf("%s, carrier %0d: CNT_SAT %0d, expected %0d", what, c, count,
+                    corner_counted[c]));
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), cause, status);
+  if (((status & cause) != 0) != (want.size() > 0))
+    error($sformatf("%s, carrier %0d: saturation cause %0d after %0d saturated REs", what, c,
+                    (status & cause) != 0, want.size()));
+  apb_write(tb_reg_addr("IRQ_STATUS", 0), cause);
+  $display("%s, carrier %0d: %0d of %0d REs saturated, CNT_SAT %0d", what, c, want.size(), num_re,
+           count);
+endtask
+
+function automatic void corner_same(input int c, input beat_s first[$], input string what);
+  if (first.size() != recorded[c].size())
+    error($sformatf("%s, carrier %0d: %0d beats, %0d in the reference run", what, c,
+                    recorded[c].size(), first.size()));
+  foreach (first[k])
+    if (k < recorded[c].size() && !beats_equal(recorded[c][k], first[k]))
+      error($sformatf("%s, carrier %0d beat %0d differs\n  seen      %s\n  reference %s", what, c, k,
+                      beat_text(recorded[c][k]), beat_text(first[k])));
+endfunction
+
+task automatic test_irc_sat_boundary();
+  int want[$];
+  desc_s d;
+  corner_start();
+  for (int c = 0; c < CARRIERS; c++) begin
+    d = corner_desc(c, CORNER_BOUNDARY_RES, 1, 2, 2, 1);
+    corner_boundary(1, want);
+    corner_send(c, d, 11 + c);
+  end
+  drain();
+  for (int c = 0; c < CARRIERS; c++) corner_check(c, d.num_re, want, "boundary");
+endtask
+
+// irc_clamp's vector in every H column from layers up, on every antenna pair.
+// Those columns are ignored, so no RE is saturated and the output equals that
+// of the same draw with the columns clear. The vector in column 0 then shows
+// that it clamps where it is used.
+task automatic test_irc_sat_unused();
+  int shapes[2][2] = '{'{1, 2}, '{2, 4}};  // layers, rx
+  int none[$];
+  int every[$];
+  beat_s first[$];
+  corner_start();
+  record_beats = 1'b1;
+  foreach (shapes[s])
+    for (int c = 0; c < CARRIERS; c++) begin
+      desc_s d = corner_desc(s, 8, shapes[s][0], shapes[s][1], 2, 1);
+      string what = $sformatf("%0d layers on %0d antennas", d.layers, d.rx);
+      every.delete();
+      for (int i = 0; i < d.num_re; i++) every.push_back(i);
+
+      tb_stim_corner_clear();
+      for (int g = 0; g < d.num_re / d.group; g++)
+        for (int column = d.layers; column < 4; column++)
+          for (int pair = 0; pair < d.rx / 2; pair++) corner_clip(CORNER_H, g, column, pair);
+      recorded[c].delete();
+      corner_send(c, d, 21 + c);
+      drain();
+      corner_check(c, d.num_re, none, {what, ", unused columns"});
+      first = recorded[c];
+
+      tb_stim_corner_clear();
+      recorded[c].delete();
+      corner_send(c, d, 21 + c);
+      drain();
+      corner_check(c, d.num_re, none, {what, ", columns clear"});
+      corner_same(c, first, {what, ", unused columns against clear"});
+
+      for (int g = 0; g < d.num_re / d.group; g++) corner_clip(CORNER_H, g, 0, 0);
+      corner_send(c, d, 21 + c);
+      drain();
+      corner_check(c, d.num_re, every, {what, ", column 0"});
+    end
+endtask
+
+// The samples of the two tests above in irc=0 jobs. Without whitening only the
+// input rule marks REs.
+task automatic test_irc_sat_off();
+  int want[$];
+  int none[$];
+  corner_start();
+  for (int c = 0; c < CARRIERS; c++) begin
+    desc_s d = corner_desc(c, CORNER_BOUNDARY_RES, 1, 2, 2, 0);
+    corner_boundary(0, want);
+    corner_send(c, d, 11 + c);
+    drain();
+    corner_check(c, d.num_re, want, "boundary samples, irc=0");
+
+    d = corner_desc(2 + c, 8, 1, 2, 2, 0);
+    tb_stim_corner_clear();
+    for (int g = 0; g < 2; g++)
+      for (int column = 0; column < 4; column++) corner_clip(CORNER_H, g, column, 0);
+    corner_clip(CORNER_Y, 1, 0, 0);
+    corner_send(c, d, 21 + c);
+    drain();
+    corner_check(c, d.num_re, none, "irc_clamp's vector in y and every column, irc=0");
+  end
+endtask
+
+// Four layers on four antennas, both carriers at once. A carrier's job either
+// clamps, in the y of RE 1 and in one H column of group 1 on the antenna pairs
+// it names, or is the same draw without those samples. The four passes take
+// every mix, and a carrier's output must be bit-identical in every pass in
+// which its own job is the same.
+task automatic test_irc_sat_wide();
+  bit clamps[4][2] = '{'{1, 1}, '{1, 0}, '{0, 1}, '{0, 0}};  // by pass and carrier
+  int clamped[$] = '{1, 4, 5, 6, 7};
+  int none[$];
+  beat_s first[2][2][$];  // by carrier and whether its job clamps
+  bit seen[2][2] = '{'{0, 0}, '{0, 0}};
+  int value;
+  if (CARRIERS < 2) begin
+    error("irc_sat_wide needs both carriers of the large build");
+    return;
+  end
+  corner_start();
+  record_beats = 1'b1;
+  set_sink(80);
+  for (int pass = 0; pass < 4; pass++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      desc_s d = corner_desc(3 + c, 16, 4, 4, 4, 1);
+      tb_stim_corner_clear();
+      if (clamps[pass][c]) begin
+        corner_clip(CORNER_Y, 1, 0, c);
+        corner_clip(CORNER_H, 1, c == 0 ? 3 : 0, 1 - c);
+      end
+      recorded[c].delete();
+      corner_send(c, d, 31 + c);
+    end
+    drain();
+
+    for (int c = 0; c < CARRIERS; c++) begin
+      bit own = clamps[pass][c];
+      string what = $sformatf("pass %0d (%0d%0d)", pass, clamps[pass][0], clamps[pass][1]);
+      if (own) corner_check(c, 16, clamped, what);
+      else corner_check(c, 16, none, what);
+      apb_read_mask(tb_reg_addr("CNT_RANK", c), -1, value);
+      apb_read_mask(tb_reg_addr("CNT_CAP", c), -1, value);
+      apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, value);
+      if (seen[c][own]) corner_same(c, first[c][own], what);
+      else begin
+        first[c][own] = recorded[c];
+        seen[c][own]  = 1'b1;
+      end
+    end
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -3761,6 +4021,10 @@ task automatic run_test(input string name);
     "irc_clamp": test_irc_clamp();
     "abort_repeat": test_abort_repeat(plusarg_int("ABORTS", 8));
     "abort_storm": test_abort_storm();
+    "irc_sat_boundary": test_irc_sat_boundary();
+    "irc_sat_unused": test_irc_sat_unused();
+    "irc_sat_off": test_irc_sat_off();
+    "irc_sat_wide": test_irc_sat_wide();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

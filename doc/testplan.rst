@@ -356,6 +356,44 @@ long run is marked as such.
        seventh writes before it, and must not complete within the QR
        latency of the last channel beat of such a packet's REs
      - C5, collision, E1
+   * - ``abort_held_other``
+     - large
+     - Carrier 0's eighth ``ABORT`` write waits for its first job while
+       carrier 1 has jobs queued and in flight. During the wait carrier 1's
+       headers take queued descriptors and its beats leave, ``QUEUE`` then
+       reads as the model's and lower, and carrier 1's output matches a run
+       without the aborts beat for beat, every packet whole
+     - C5, robustness, E1
+   * - ``abort_held_reset``
+     - both
+     - Reset while carrier 0's eighth ``ABORT`` write waits, with a push
+       rejected, an entry queued and, on large, carrier 1's output packet
+       open. The write is given again in the first cycle after reset and
+       completes in the next. Every register reads its reset value, nothing
+       of the old jobs leaves, no abort beat closes the cut packet, and the
+       writes count from reset again
+     - reset, E1
+   * - ``abort_held_sink``
+     - both
+     - Carrier 0's eighth ``ABORT`` write with a beat of its first job
+       presented under a stopped sink. The write must wait until the beat is
+       accepted and complete within three cycles of it, and the abort beat
+       and a new job follow
+     - collision, E1
+   * - ``abort_held_behind``
+     - large
+     - Carrier 0's REs wait behind more carrier 1 REs than its reorder slots
+       and dispatch queue hold, with the sink stopped. Carrier 0's eighth
+       ``ABORT`` write waits as long as the sink is stopped and completes
+       once it returns, while carrier 1 sends its whole packet
+     - collision, E1
+   * - ``abort_held_both``
+     - large
+     - One ``ABORT`` write of 3 that is carrier 0's eighth and carrier 1's
+       first. Carrier 1 keeps sending and takes a header while the write
+       waits, and both carriers are aborted in its completion cycle, with no
+       framing error
+     - collision, E1
    * - ``reset_mid``
      - both
      - A reset with a push and a packet in flight, and an idle one with a

@@ -3695,6 +3695,504 @@ task automatic test_abort_storm();
           hits, held, owed_runs, beside));
 endtask
 
+// HELD ABORT WRITES AT THE TOP LEVEL
+// A carrier's eighth ABORT write since reset waits for the REs of the jobs
+// whose headers came before its first. held_sample counts the cycles that the
+// ABORT write on the bus waits with PREADY low and the traffic of each carrier
+// in those cycles. Every test here cuts owed beats exactly (abort_exact) and
+// runs the storm's window checks (storm_watch), so a write held without an RE
+// of its window, or completed before such an RE can have reached dispatch,
+// fails as well.
+localparam int HELD_NTH = 8;  // first write of a carrier that can be held
+localparam int HELD_IN = 16;  // carrier 0 REs accepted before the first write
+localparam int HELD_LIMIT = 20000;  // cycles allowed for a wait that must end
+
+bit held_on = 1'b0;
+int held_wait;  // cycles the last ABORT write waited
+int held_headers[CARRIERS];  // headers accepted while it waited
+int held_out[CARRIERS];  // data beats accepted while it waited
+longint held_end;  // monitor cycle in which it completed
+longint held_out_last[CARRIERS];  // monitor cycle of the last data beat accepted
+
+function automatic void held_sample();
+  longint now = ($time + 5) / 10;  // the monitor's cycle count at this edge
+  bit access = psel && pwrite && int'(paddr) == tb_reg_addr("ABORT", 0);
+  bit out_data = m_tvalid && m_tready && !m_tuser[22] && int'(m_tid) < CARRIERS;
+  if (access && !penable) begin
+    held_wait = 0;
+    foreach (held_headers[c]) begin
+      held_headers[c] = 0;
+      held_out[c] = 0;
+    end
+  end
+  if (access && penable && !pready) begin
+    held_wait++;
+    if (s_tvalid && s_tready && s_tuser[1:0] == 2'd0 && int'(s_tdata[0]) < CARRIERS)
+      held_headers[int'(s_tdata[0])]++;
+    if (out_data) held_out[int'(m_tid)]++;
+  end
+  if (access && penable && pready) held_end = now;
+  if (out_data) held_out_last[int'(m_tid)] = now;
+endfunction
+
+always @(posedge clk) if (rst_n && held_on) held_sample();
+
+function automatic void held_start();
+  abort_exact = 1'b1;
+  storm_watch = 1'b1;
+  held_on = 1'b1;
+  held_wait = 0;
+  held_end = -1;
+  foreach (held_out_last[c]) held_out_last[c] = -1;
+endfunction
+
+// Every packet draws from its own seed, so that a pass with other traffic
+// between the packets sends the same samples
+task automatic held_send(input int c, input desc_s d, input int seed, input bit noise);
+  tb_stim_seed(64'(seed));
+  tb_stim_option("noise_only", noise ? 1.0 : 0.0);
+  send(c, d);
+endtask
+
+// Pure noise at the largest cap keeps a job's searches long
+function automatic desc_s held_noise_desc(int symbol, int num_re);
+  desc_s d = make_desc(symbol, num_re, MAX_LAYERS, 4, 4, 4);
+  d.cap = MAX_CAP;
+  return d;
+endfunction
+
+task automatic held_wait_in(input int c, input int res);
+  longint start = cycle;
+  phase = $sformatf("%0d REs of carrier %0d in", res, c);
+  while (in_cycle[c].size() < res && cycle - start < longint'(HELD_LIMIT)) tick();
+  if (in_cycle[c].size() < res)
+    error($sformatf("carrier %0d: %0d REs accepted, %0d awaited", c, in_cycle[c].size(), res));
+endtask
+
+task automatic held_aborts(input int mask, input int count);
+  repeat (count) apb_write(tb_reg_addr("ABORT", 0), mask);
+endtask
+
+task automatic held_finish_abort(input int mask);
+  int value = mask;
+  abort_wait(mask, "", value);
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
+  for (int c = 0; c < CARRIERS; c++)
+    if (mask[c] && !value[8*c+6])
+      error($sformatf("carrier %0d abort-finished cause not set", c));
+endtask
+
+function automatic void held_compare(int c, beat_s reference[$], string what);
+  if (reference.size() != recorded[c].size())
+    error($sformatf("carrier %0d: %0d beats %s, %0d without", c, reference.size(), what,
+                    recorded[c].size()));
+  foreach (reference[k])
+    if (k < recorded[c].size() && !beats_equal(reference[k], recorded[c][k]))
+      error($sformatf("carrier %0d beat %0d %s differs from the run without it\n  with    %s\n  without %s",
+                      c, k, what, beat_text(reference[k]), beat_text(recorded[c][k])));
+  $display("carrier %0d: %0d beats %s compared with the run without it", c, reference.size(), what);
+endfunction
+
+// CARRIER 1 BESIDE A HELD EIGHTH ABORT OF CARRIER 0
+// Carrier 1 has four jobs queued and one in flight when carrier 0's eighth
+// ABORT write starts to wait for carrier 0's first job. No PUSH can complete
+// while PREADY is low, so carrier 1 runs on its queue alone. Its headers must
+// still take their queued descriptors, with no framing error, and its beats
+// must still leave. After the wait QUEUE must read as the model's, and below
+// its value before it. The second pass leaves the aborts out, and carrier 1
+// must give the same beats and every packet in both.
+localparam int OTHER_JOBS = 6;
+
+task automatic held_other_pass(input bit aborts);
+  int other = CARRIERS - 1;
+  int queued, after, value;
+  int sizes[$];
+  desc_s jobs[OTHER_JOBS];
+  desc_s first = held_noise_desc(0, 96);
+  desc_s next = make_desc(9, 16, 1, 2, 4, 4);
+  phase = aborts ? "pass with aborts" : "pass without aborts";
+  set_sink(90);
+  src_enable = 1'b0;
+  for (int k = 0; k < OTHER_JOBS; k++) begin
+    jobs[k] = make_desc(k, 64, MAX_LAYERS, 4, 4, 4);
+    sizes.push_back(packet_bytes_of(jobs[k]));
+  end
+  for (int k = 0; k < OTHER_JOBS - 1; k++) push_ok(other, jobs[k]);
+  push_ok(0, first);
+  held_send(other, jobs[0], 100, 1'b0);
+  held_send(0, first, 200, 1'b1);
+  for (int k = 1; k < OTHER_JOBS - 1; k++) held_send(other, jobs[k], 100 + k, 1'b0);
+  src_enable = 1'b1;
+  held_wait_in(0, HELD_IN);
+
+  if (aborts) begin
+    held_aborts(1, HELD_NTH - 1);
+    apb_read_mask(tb_reg_addr("QUEUE", other), -1, queued);
+    if (queued < 2)
+      error($sformatf("carrier %0d QUEUE %0d before the eighth write, 2 or more wanted", other,
+                      queued));
+    held_aborts(1, 1);
+    apb_read_mask(tb_reg_addr("QUEUE", other), -1, after);
+    $display(
+        "eighth ABORT write held %0d cycles: carrier %0d took %0d headers and sent %0d beats, QUEUE %0d before and %0d after",
+        held_wait, other, held_headers[other], held_out[other], queued, after);
+    if (held_wait == 0) error("the eighth ABORT write of carrier 0 was not held");
+    if (held_headers[other] == 0)
+      error($sformatf("no header of carrier %0d accepted while the write was held", other));
+    if (held_out[other] == 0)
+      error($sformatf("no beat of carrier %0d left while the write was held", other));
+    if (after >= queued)
+      error($sformatf("carrier %0d QUEUE %0d after the held write, %0d before it", other, after,
+                      queued));
+    held_finish_abort(1);
+  end
+
+  // Pushes after the wait are used as usual
+  push_ok(other, jobs[OTHER_JOBS-1]);
+  held_send(other, jobs[OTHER_JOBS-1], 100 + OTHER_JOBS - 1, 1'b0);
+  push_ok(0, next);
+  held_send(0, next, 300, 1'b0);
+  drain();
+  check_all_sizes(other, sizes);
+  if (aborts) check_last_sizes(0, '{packet_bytes_of(next)});
+  else check_all_sizes(0, '{packet_bytes_of(first), packet_bytes_of(next)});
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", other), -1, value);
+  if (value != 0) error($sformatf("carrier %0d CNT_FRAMING %0d, expected 0", other, value));
+endtask
+
+task automatic test_abort_held_other();
+  int other = CARRIERS - 1;
+  beat_s reference[$];
+  if (CARRIERS < 2) begin
+    error("abort_held_other needs the two-carrier build");
+    return;
+  end
+  held_start();
+  record_beats = 1'b1;
+  held_other_pass(1'b1);
+  final_checks();
+  reference = recorded[other];
+  reset_dut(4);
+  recorded[other].delete();
+  held_other_pass(1'b0);
+  held_compare(other, reference, "beside the held write");
+endtask
+
+// RESET DURING A HELD ABORT WRITE
+// Carrier 0's eighth ABORT write waits for its first job, with a rejected
+// push counted, a descriptor queued behind the seventh write and, in the large
+// build, carrier 1 jobs queued and in flight with its output packet open.
+// Reset comes once the write has waited HELD_RESET_AT cycles, so the write
+// never completes and no abort beat may close carrier 1's packet. The write is given
+// again in the first cycle after reset and must complete in the next cycle.
+// Then every register must read its reset value (cause 6 of that write
+// apart), nothing of the old jobs may leave, and the writes must count from
+// reset again: writes 2 to 8 of a new job's run are not held, and the ninth,
+// the first whose window holds that job's header, waits for it.
+localparam int HELD_RESET_AT = 8;
+localparam int HELD_QUIET = 2000;  // cycles with the sink open and no job
+
+task automatic test_abort_held_reset();
+  string counters[5] = '{"CNT_REJECT", "CNT_FRAMING", "CNT_SAT", "CNT_RANK", "CNT_CAP"};
+  string staging[4] = '{"DESC0", "DESC1", "DESC2", "PUSH_STATUS"};
+  int other = CARRIERS - 1;
+  int value, status;
+  longint done, start;
+  desc_s jobs[3];
+  desc_s first = held_noise_desc(0, 64);
+  desc_s second = held_noise_desc(1, 64);
+  desc_s last = make_desc(2, 16, 1, 2, 4, 4);
+  held_start();
+  apb_write(tb_reg_addr("IRQ_ENABLE", 0), -1);
+  push(0, make_desc(14, 16, 1, 2, 4, 4), status);
+  set_sink(80);
+
+  // Carrier 1's output packet open
+  if (CARRIERS > 1) begin
+    for (int k = 0; k < 3; k++) begin
+      jobs[k] = make_desc(k, 192, MAX_LAYERS, 4, 4, 4);
+      push_ok(other, jobs[k]);
+    end
+    held_send(other, jobs[0], 100, 1'b0);
+    phase = "carrier 1 output open";
+    start = cycle;
+    while (out_beats[other] == 0 && cycle - start < longint'(HELD_LIMIT)) tick();
+  end
+
+  push_ok(0, first);
+  held_send(0, first, 200, 1'b1);
+  if (CARRIERS > 1) held_send(other, jobs[1], 101, 1'b0);
+  held_wait_in(0, HELD_IN);
+  held_aborts(1, HELD_NTH - 1);
+  push_ok(0, make_desc(5, 16, 1, 2, 4, 4));
+  if (!irq) error("o_irq low with causes set and enabled before the reset");
+
+  // The eighth write waits, then reset
+  done = apb_done_count;
+  fork
+    apb_write(tb_reg_addr("ABORT", 0), 1);
+  join_none
+  phase = "eighth ABORT write waiting";
+  start = cycle;
+  while (apb_done_count == done && held_wait < HELD_RESET_AT && cycle - start < 1000) tick();
+  if (held_wait < HELD_RESET_AT)
+    error($sformatf("the eighth ABORT write waited %0d cycles and %s, so the reset missed it",
+                    held_wait, apb_done_count == done ? "was still on the bus" : "completed"));
+  if (CARRIERS > 1 && !out_open[other])
+    error($sformatf("carrier %0d output packet not open at the reset", other));
+  reset_request = 4;
+  tick();
+  tb_src_clear();
+  src_have = 1'b0;
+  tick();
+  if (rst_n) error("reset not asserted");
+  if (apb_done_count != done) error("the eighth ABORT write completed before the reset");
+  $display("reset after the eighth ABORT write waited %0d cycles", held_wait);
+  while (!rst_n || reset_request > 0) tick();
+
+  // First cycle after reset
+  apb_no_wait = 1'b1;
+  start = cycle;
+  apb_write(tb_reg_addr("ABORT", 0), 1);
+  if (cycle != start + 2)
+    error($sformatf("ABORT write started in the first cycle after reset completed %0d cycles later",
+                    cycle - start));
+  apb_no_wait = 1'b0;
+  held_finish_abort(1);
+
+  // Registers as reset leaves them
+  for (int c = 0; c < CARRIERS; c++) begin
+    apb_read_mask(tb_reg_addr("QUEUE", c), -1, value);
+    if (value != 0) error($sformatf("carrier %0d QUEUE %0d after reset", c, value));
+    foreach (counters[k]) begin
+      apb_read_mask(tb_reg_addr(counters[k], c), -1, value);
+      if (value != 0) error($sformatf("carrier %0d %s %0d after reset", c, counters[k], value));
+    end
+    foreach (staging[k]) begin
+      apb_read_mask(tb_reg_addr(staging[k], c), -1, value);
+      if (value != 0) error($sformatf("carrier %0d %s %08x after reset", c, staging[k], value));
+    end
+  end
+  apb_read_mask(tb_reg_addr("CNT_BLOCK", 0), -1, value);
+  if (value != 0) error($sformatf("CNT_BLOCK %0d after reset", value));
+  apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), -1, status);
+  if (status != tb_reg_irq_bit(0, 6))
+    error($sformatf("IRQ_STATUS %08x after reset and one abort, expected %08x", status,
+                    tb_reg_irq_bit(0, 6)));
+  apb_read_mask(tb_reg_addr("IRQ_ENABLE", 0), -1, value);
+  if (value != 0) error($sformatf("IRQ_ENABLE %08x after reset", value));
+  if (irq) error("o_irq high after reset");
+  for (int k = 0; k < 128; k++) begin
+    bit slverr;
+    apb_access(1'b0, 4 * k, 0, 4'h0, -1, value, slverr);
+  end
+
+  // Nothing of the old jobs leaves
+  set_sink(100);
+  wait_cycles(HELD_QUIET);
+  for (int c = 0; c < CARRIERS; c++)
+    if (out_beats[c] != 0)
+      error($sformatf("carrier %0d sent %0d beats after the reset", c, out_beats[c]));
+
+  // Writes counted from reset
+  push_ok(0, second);
+  held_send(0, second, 201, 1'b1);
+  held_wait_in(0, HELD_IN);
+  for (int n = 2; n <= HELD_NTH + 1; n++) begin
+    held_aborts(1, 1);
+    if (n == HELD_NTH && held_wait != 0)
+      error($sformatf("ABORT write %0d since reset held %0d cycles, with no header before write 1",
+                      n, held_wait));
+  end
+  $display("ABORT write %0d since reset held %0d cycles", HELD_NTH + 1, held_wait);
+  if (held_wait == 0)
+    error($sformatf("ABORT write %0d since reset not held, with REs of the job after write 1 inside",
+                    HELD_NTH + 1));
+  held_finish_abort(1);
+  push_ok(0, last);
+  held_send(0, last, 202, 1'b0);
+  drain();
+  check_last_sizes(0, '{packet_bytes_of(last)});
+endtask
+
+// HELD WRITE AND A BEAT PRESENTED UNDER BACKPRESSURE
+// Carrier 0's first job has one beat presented and the rest of its REs
+// finished when the sink stops. The beat carries whole REs (2 bytes each), so
+// it holds REs whose header came before the first ABORT write. Such an RE has
+// not left the block until its beat is accepted, so the eighth write must wait
+// for as long as the sink stalls, and must complete at the latest in the third
+// cycle after the beat is accepted. The abort beat follows, and a new job
+// comes out whole.
+localparam int SINK_SETTLE = 2000;  // cycles for every RE of the job to finish
+localparam int SINK_HOLD = 300;
+localparam int HELD_RELEASE = 3;
+
+task automatic test_abort_held_sink();
+  desc_s first = make_desc(0, 64, 1, 2, 2, 4);
+  desc_s next = make_desc(1, 16, 1, 2, 4, 4);
+  longint done, start;
+  int value;
+  held_start();
+  sink_hold = 1'b1;
+  push_ok(0, first);
+  held_send(0, first, 200, 1'b0);
+  phase = "first beat presented";
+  start = cycle;
+  while (!(m_tvalid && m_tid == 0) && cycle - start < longint'(HELD_LIMIT)) tick();
+  if (!m_tvalid) error("no beat of carrier 0 presented");
+  wait_cycles(SINK_SETTLE);
+  held_aborts(1, HELD_NTH - 1);
+  apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (!value[0]) error("ABORT reads 0 while the presented beat is held by the sink");
+
+  done = apb_done_count;
+  fork
+    held_aborts(1, 1);
+    begin
+      wait_cycles(SINK_HOLD);
+      if (apb_done_count != done)
+        error($sformatf(
+              "the eighth ABORT write completed in cycle %0d, with a beat of REs from before the first write still presented",
+              held_end));
+      sink_hold = 1'b0;
+      set_sink(100);
+    end
+  join
+  start = cycle;
+  while (held_out_last[0] < 0 && cycle - start < 100) tick();
+  $display("eighth ABORT write held %0d cycles, completed in cycle %0d, presented beat accepted in cycle %0d",
+           held_wait, held_end, held_out_last[0]);
+  if (held_out_last[0] < 0) error("the presented beat never left");
+  else if (held_end > held_out_last[0] + longint'(HELD_RELEASE))
+    error($sformatf("the eighth ABORT write completed %0d cycles after the presented beat left",
+                    held_end - held_out_last[0]));
+  held_finish_abort(1);
+
+  push_ok(0, next);
+  held_send(0, next, 201, 1'b0);
+  drain();
+  if (abort_beats[0] != 1) error($sformatf("%0d abort beats, expected 1", abort_beats[0]));
+  check_last_sizes(0, '{packet_bytes_of(next)});
+endtask
+
+// HELD WRITE BEHIND THE OTHER CARRIER
+// With the sink stopped, carrier 1 sends more REs than its reorder slots and
+// dispatch queue hold (128 and 96 + 3), then carrier 0 sends a job. The front
+// end passes REs in arrival order, so carrier 0's REs wait behind carrier 1's
+// and stay in the block while the sink is stopped. Carrier 0's eighth ABORT
+// write must wait as long, and complete once the sink returns. Carrier 1 must
+// keep sending during the rest of the wait and give its whole packet.
+localparam int BEHIND_RE = 320;
+localparam int BEHIND_SETTLE = 400;
+localparam int BEHIND_HOLD = 600;
+
+task automatic test_abort_held_behind();
+  int other = CARRIERS - 1;
+  desc_s front = make_desc(0, BEHIND_RE, MAX_LAYERS, 4, 4, 4);
+  desc_s first = make_desc(0, 32, 1, 2, 2, 4);
+  desc_s next = make_desc(1, 16, 1, 2, 4, 4);
+  longint done, start;
+  if (CARRIERS < 2) begin
+    error("abort_held_behind needs the two-carrier build");
+    return;
+  end
+  held_start();
+  sink_hold = 1'b1;
+  push_ok(other, front);
+  push_ok(0, first);
+  held_send(other, front, 100, 1'b0);
+  held_send(0, first, 200, 1'b0);
+  phase = "input behind a stopped sink";
+  start = cycle;
+  while ((tb_src_pending() > 0 || src_have) && cycle - start < 5000) tick();
+  if (in_cycle[0].size() != first.num_re)
+    error($sformatf("carrier 0: %0d of %0d REs accepted with the sink stopped",
+                    in_cycle[0].size(), first.num_re));
+  wait_cycles(BEHIND_SETTLE);
+  held_aborts(1, HELD_NTH - 1);
+
+  done = apb_done_count;
+  fork
+    held_aborts(1, 1);
+    begin
+      wait_cycles(BEHIND_HOLD);
+      if (apb_done_count != done)
+        error($sformatf(
+              "the eighth ABORT write completed in cycle %0d, with the sink stopped and REs of carrier 0 behind carrier %0d's",
+              held_end, other));
+      sink_hold = 1'b0;
+      set_sink(100);
+    end
+  join
+  $display("eighth ABORT write held %0d cycles, carrier %0d sent %0d beats in them", held_wait,
+           other, held_out[other]);
+  if (held_out[other] == 0)
+    error($sformatf("no beat of carrier %0d left while the write waited", other));
+  held_finish_abort(1);
+
+  push_ok(0, next);
+  held_send(0, next, 201, 1'b0);
+  drain();
+  check_all_sizes(other, '{packet_bytes_of(front)});
+  check_last_sizes(0, '{packet_bytes_of(next)});
+endtask
+
+// HELD WRITE OF BOTH CARRIERS
+// The write names both carriers. It is carrier 0's eighth, which waits for
+// carrier 0's first job, and carrier 1's first, which is never held. Until the
+// write completes carrier 1 is not aborted: its beats keep leaving and a
+// header accepted during the wait takes its descriptor. The write then aborts
+// both in its completion cycle, so that header's packet is dropped with no
+// framing error, and no beat owed by either carrier leaves except one on the
+// bus. Both carriers then take new jobs.
+task automatic test_abort_held_both();
+  int other = CARRIERS - 1;
+  int value;
+  desc_s first = held_noise_desc(0, 64);
+  desc_s jobs[2];
+  desc_s next = make_desc(9, 16, 1, 2, 4, 4);
+  if (CARRIERS < 2) begin
+    error("abort_held_both needs the two-carrier build");
+    return;
+  end
+  held_start();
+  set_sink(90);
+  src_enable = 1'b0;
+  for (int k = 0; k < 2; k++) begin
+    jobs[k] = make_desc(k, 64, MAX_LAYERS, 4, 4, 4);
+    push_ok(other, jobs[k]);
+  end
+  push_ok(0, first);
+  held_send(other, jobs[0], 100, 1'b0);
+  held_send(0, first, 200, 1'b1);
+  held_send(other, jobs[1], 101, 1'b0);
+  src_enable = 1'b1;
+  held_wait_in(0, HELD_IN);
+  held_aborts(1, HELD_NTH - 1);
+  held_aborts(3, 1);
+  $display("ABORT write of both carriers held %0d cycles: carrier %0d took %0d headers and sent %0d beats",
+           held_wait, other, held_headers[other], held_out[other]);
+  if (held_wait == 0) error("the write of both carriers, carrier 0's eighth, was not held");
+  if (held_headers[other] == 0)
+    error($sformatf("no header of carrier %0d accepted while the write was held", other));
+  if (held_out[other] == 0)
+    error($sformatf("no beat of carrier %0d left while the write was held", other));
+  apb_read_mask(tb_reg_addr("QUEUE", other), -1, value);
+  if (value != 0) error($sformatf("carrier %0d QUEUE %0d after the write", other, value));
+  held_finish_abort(3);
+
+  for (int c = 0; c < CARRIERS; c++) begin
+    push_ok(c, next);
+    held_send(c, next, 300 + c, 1'b0);
+  end
+  drain();
+  for (int c = 0; c < CARRIERS; c++) begin
+    check_last_sizes(c, '{packet_bytes_of(next)});
+    apb_read_mask(tb_reg_addr("CNT_FRAMING", c), -1, value);
+    if (value != 0) error($sformatf("carrier %0d CNT_FRAMING %0d, expected 0", c, value));
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -3761,6 +4259,11 @@ task automatic run_test(input string name);
     "irc_clamp": test_irc_clamp();
     "abort_repeat": test_abort_repeat(plusarg_int("ABORTS", 8));
     "abort_storm": test_abort_storm();
+    "abort_held_other": test_abort_held_other();
+    "abort_held_reset": test_abort_held_reset();
+    "abort_held_sink": test_abort_held_sink();
+    "abort_held_behind": test_abort_held_behind();
+    "abort_held_both": test_abort_held_both();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -346,8 +346,8 @@ layout. The fix of each has a test or a check that failed before it.
        note, Held abort writes). tbr_cmd counts the RE records between the
        parser and tbr_disp per epoch, and tbr_disp, the engines and tbr_llr
        report the epochs they hold.
-     - Top-level tests ``abort_repeat`` with 7, 8, 9 and 16 writes and
-       ``abort_storm``, both builds
+     - Top-level tests ``abort_repeat`` with 7, 8, 9 and 16 writes,
+       ``abort_storm`` and the ``abort_held`` tests, both builds
    * - E2
      - The route-stage timing extracted the parasitics but did not read
        them back, so every layout verdict was timed without wires.

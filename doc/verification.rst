@@ -130,8 +130,8 @@ The top-level monitor applies these rules in all tests:
 - PSLVERR is compared on each access, and PREADY may stay low for at most
   16 cycles (``a_pready_bound``), except on an ``ABORT`` write from the
   eighth abort of its carrier on, which the interface note lets wait without
-  a bound. ``abort_storm`` also checks each wait against the held-write
-  rule.
+  a bound. ``abort_storm`` and the ``abort_held`` tests also check each
+  wait against the held-write rule.
 - A read is compared under a mask. A plain read leaves out the fields whose
   timing the model cannot know, which are ``ABORT``, ``CNT_BLOCK``,
   ``CNT_FRAMING``, ``CNT_SAT``, ``CNT_RANK``, ``CNT_CAP`` and the

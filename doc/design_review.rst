@@ -371,3 +371,15 @@ layout. The fix of each has a test or a check that failed before it.
      - low
      - 2,712 ps in every constraint and engine script.
      - ``syn/constraint.sdc``, ``syn/engine``
+   * - E5
+     - The held-write rule of the interface note holds a write while an RE
+       of its window is inside the block, and an RE leaves only when its
+       beat is accepted. With the sink stopped on a presented beat of the
+       first job, the eighth ``ABORT`` write completes at once, so the note
+       and the RTL disagreed.
+     - low
+     - The note now says that a presented beat holds no write. That beat
+       keeps no epoch in tbr_egr and leaves as it is, so it cannot be taken
+       as current, and holding the APB port for the whole stall would gain
+       nothing.
+     - ``abort_held_sink``, both builds

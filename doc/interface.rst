@@ -474,7 +474,8 @@ with ``PREADY`` low while an RE of carrier c is still inside the block whose
 header was accepted after write n - 8 completed (after reset for n = 8) and
 before write n - 7 completed. Such an RE would otherwise count as current
 again. The write completes at the latest in the third cycle after the last
-such RE is dropped. A write that names both carriers is held until neither
+such RE is dropped. A beat already presented on the output stream does not
+hold a write, because it leaves as it is whatever the count (Abort, above). A write that names both carriers is held until neither
 has such an RE, and then completes for both in one cycle. Writes 1 to 7
 after reset are never held.
 

@@ -376,9 +376,10 @@ long run is marked as such.
    * - ``abort_held_sink``
      - both
      - Carrier 0's eighth ``ABORT`` write with a beat of its first job
-       presented under a stopped sink. The write must wait until the beat is
-       accepted and complete within three cycles of it, and the abort beat
-       and a new job follow
+       presented under a stopped sink. The presented beat does not hold the
+       write, so it completes within three cycles while the sink still stalls,
+       ``ABORT`` reads 1 until the beat and the abort beat have gone, and a
+       new job follows whole
      - collision, E1
    * - ``abort_held_behind``
      - large

@@ -4277,12 +4277,11 @@ endtask
 
 // HELD WRITE AND A BEAT PRESENTED UNDER BACKPRESSURE
 // Carrier 0's first job has one beat presented and the rest of its REs
-// finished when the sink stops. The beat carries whole REs (2 bytes each), so
-// it holds REs whose header came before the first ABORT write. Such an RE has
-// not left the block until its beat is accepted, so the eighth write must wait
-// for as long as the sink stalls, and must complete at the latest in the third
-// cycle after the beat is accepted. The abort beat follows, and a new job
-// comes out whole.
+// finished when the sink stops. The beat carries whole REs whose header came
+// before the first ABORT write, but a presented beat leaves as it is whatever
+// the abort count, so it must not hold the eighth write. That write completes
+// while the sink still stalls, ABORT reads 1 until the beat and the abort beat
+// have gone, and a new job comes out whole.
 localparam int SINK_SETTLE = 2000;  // cycles for every RE of the job to finish
 localparam int SINK_HOLD = 300;
 localparam int HELD_RELEASE = 3;
@@ -4305,27 +4304,21 @@ task automatic test_abort_held_sink();
   apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
   if (!value[0]) error("ABORT reads 0 while the presented beat is held by the sink");
 
-  done = apb_done_count;
-  fork
-    held_aborts(1, 1);
-    begin
-      wait_cycles(SINK_HOLD);
-      if (apb_done_count != done)
-        error($sformatf(
-              "the eighth ABORT write completed in cycle %0d, with a beat of REs from before the first write still presented",
-              held_end));
-      sink_hold = 1'b0;
-      set_sink(100);
-    end
-  join
-  start = cycle;
-  while (held_out_last[0] < 0 && cycle - start < 100) tick();
+  held_aborts(1, 1);
+  if (held_wait > HELD_RELEASE)
+    error($sformatf("the eighth ABORT write waited %0d cycles on a presented beat", held_wait));
+  if (!m_tvalid || m_tid != 0) error("the presented beat of carrier 0 left while the sink stalls");
+  apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (!value[0]) error("ABORT reads 0 after the eighth write while the presented beat is held");
+
+  wait_cycles(SINK_HOLD);
+  done = cycle;
+  sink_hold = 1'b0;
+  set_sink(100);
+  while (held_out_last[0] < done && cycle - done < 100) tick();
   $display("eighth ABORT write held %0d cycles, completed in cycle %0d, presented beat accepted in cycle %0d",
            held_wait, held_end, held_out_last[0]);
-  if (held_out_last[0] < 0) error("the presented beat never left");
-  else if (held_end > held_out_last[0] + longint'(HELD_RELEASE))
-    error($sformatf("the eighth ABORT write completed %0d cycles after the presented beat left",
-                    held_end - held_out_last[0]));
+  if (held_out_last[0] < done) error("the presented beat never left");
   held_finish_abort(1);
 
   push_ok(0, next);

@@ -658,6 +658,20 @@ module tbr_cmd
     end
   end
 
+  // Epochs of the two cycles before
+  logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_d1_r;
+  logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_d1_r <= '0;
+      epoch_d2_r <= '0;
+    end else begin
+      epoch_d1_r <= epoch_r;
+      epoch_d2_r <= epoch_d1_r;
+    end
+  end
+
   a_ready_in_access :
   assert property (@(posedge i_clk) o_pready |-> i_psel && i_penable);
   a_error_with_ready :
@@ -691,6 +705,10 @@ module tbr_cmd
     a_epoch_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_abort[c] |-> !target_held[c] ##1 !held[c][epoch_r[c]]);
+    a_rec_epoch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rec_count != '0 && i_rec_carrier == CAR_IDX_W'(c) |->
+        i_rec_epoch == epoch_r[c] || i_rec_epoch == epoch_d1_r[c] || i_rec_epoch == epoch_d2_r[c]);
   end
 `endif
 

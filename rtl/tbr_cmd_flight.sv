@@ -64,6 +64,11 @@ module tbr_cmd_flight
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_carrier_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rec_count == '0 || int'(i_rec_carrier) < NUM_CARRIERS) &&
+      (!i_lat_take || int'(i_lat_carrier) < NUM_CARRIERS));
+
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_assert
     for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
       a_count_range :

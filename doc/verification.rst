@@ -194,7 +194,8 @@ concurrent SVA. ``make test-formal-sva`` builds the harnesses in Verilator
 with the SVA versions, and drives them on seeds 1, 2 and 3 with random
 stimulus that keeps to the assumptions, which then act as assertions, and
 with resets in mid-traffic. It fails if a property was never exercised, for
-example if no tracked entry left a queue or no list evicted a record. In
+example if no tracked entry left a queue, no list evicted a record or no
+ABORT write completed after a counted record held it. In
 the engine and dispatch harnesses the SVA versions are registered at the
 clock edge and checked one cycle later, because Verilator samples some of
 those expressions after the edge.
@@ -214,6 +215,15 @@ proofs do not check:
 - APB4 follows the protocol. An access phase follows its setup phase, and
   the address and data stay stable until PREADY.
 - tbr_cmd is popped only while its head entry is valid.
+- A record entering tbr_cmd_flight names a carrier of the build, a take
+  names a carrier and epoch with a counted record, and the path holds at most
+  353 records of one carrier and epoch. In the tbr_cmd proof a record also
+  enters with its carrier's epoch of that cycle or one of the two before. The
+  RTL assertions ``a_carrier_range``, ``a_taken_counted``, ``a_count_range``
+  and ``a_rec_epoch`` check these in every simulation.
+- The held sets of tbr_disp, the engines and tbr_llr are free, except that a
+  bit clear in all of them may only be set for an epoch its carrier had one
+  or two cycles before.
 - The tbr_ing harness replaces tbr_cmd by a model of its queue that takes
   only descriptors tbr_cmd accepts, with num_re of one. Records leave
   tbr_ing with the ready inputs held high.
@@ -265,6 +275,7 @@ Proof                   Build    Engine             Method
 ``fifo_depth4``         DEPTH 4  smtbmc yices       k-induction
 ``fifo_depth3``         DEPTH 3  smtbmc yices       k-induction
 ``cmd``                 both     smtbmc yices       k-induction, depth 15
+``cmd_flight``          both     smtbmc yices       k-induction, depth 2
 ``ing``                 small    abc bmc3           bounded, depth 40
 ``llr``                 both     smtbmc yices       k-induction, depth 2
 ``disp_pool``           both     smtbmc yices       k-induction
@@ -295,6 +306,21 @@ The properties are these:
   entries. ``a_push_bound``, a PUSH completes within 16 cycles.
   ``a_cnt_step``, ``a_cnt_hold`` and ``a_cnt_clear``, each counter adds its
   events, saturates at 0xFFFF_FFFF, holds there, and a write clears it.
+- tbr_cmd's ABORT write. ``a_abort_hold``, the write does not complete in
+  the cycle after one in which the target epoch (current plus one) of a
+  carrier it names is held, by a counted record or in a unit's set.
+  ``a_abort_bound``, it completes in the cycle after one in which no named
+  carrier's target is held. ``a_abort_named`` and ``a_abort_epoch``,
+  ``o_abort`` pulses exactly for the carriers that a completing write names,
+  and only their epochs move, by one. ``a_abort_fresh``, in the cycle after
+  an abort the carrier's new epoch is in no held set. The other carrier is
+  seen in the large build only.
+- tbr_cmd_flight, in ``cmd_flight`` and ``cmd``. ``a_flight_count``, each
+  count equals the harness's own count of records in less records taken,
+  which stays between 0 and 353, so the count never wraps.
+  ``a_flight_held``, the bit of a carrier and epoch in ``o_held_epochs`` is
+  set exactly when the cycle before had a record of it on the path, counted
+  or entering.
 - tbr_ing. ``a_ing_ready``, TREADY returns within 24 cycles.
   ``a_ing_pop_valid``, a descriptor is popped only when one is queued.
 - tbr_llr. ``a_llr_fair``, a held request is taken after at most

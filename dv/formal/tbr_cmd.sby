@@ -3,8 +3,8 @@ small
 large
 
 [options]
-# Both builds at their own sizes (8-entry queues, 32-bit counters). The induction
-# closes at depth 15 and not at 14.
+# Both builds at their own sizes (8-entry queues, 32-bit counters, 9-bit record
+# counts and 3-bit epochs). The induction closes at depth 15 and not at 14.
 mode prove
 depth 15
 
@@ -12,8 +12,8 @@ depth 15
 smtbmc yices
 
 [script]
-small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_cmd tbr_pkg.sv tbr_cmd_flight.sv tbr_cmd.sv tbr_fv_cmd_check.sv tbr_fv_cmd_count.sv tbr_fv_cmd.sv
-large: read_slang -D FORMAL --top tbr_fv_cmd tbr_pkg.sv tbr_cmd_flight.sv tbr_cmd.sv tbr_fv_cmd_check.sv tbr_fv_cmd_count.sv tbr_fv_cmd.sv
+small: read_slang -D FORMAL -D TBR_BUILD_SMALL --top tbr_fv_cmd tbr_pkg.sv tbr_cmd_flight.sv tbr_cmd.sv tbr_fv_cmd_check.sv tbr_fv_cmd_count.sv tbr_fv_cmd_flight_check.sv tbr_fv_cmd.sv
+large: read_slang -D FORMAL --top tbr_fv_cmd tbr_pkg.sv tbr_cmd_flight.sv tbr_cmd.sv tbr_fv_cmd_check.sv tbr_fv_cmd_count.sv tbr_fv_cmd_flight_check.sv tbr_fv_cmd.sv
 prep -top tbr_fv_cmd
 
 [files]
@@ -22,4 +22,5 @@ rtl/tbr_cmd_flight.sv
 rtl/tbr_cmd.sv
 dv/formal/tbr_fv_cmd_check.sv
 dv/formal/tbr_fv_cmd_count.sv
+dv/formal/tbr_fv_cmd_flight_check.sv
 dv/formal/tbr_fv_cmd.sv

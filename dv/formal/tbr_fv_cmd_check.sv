@@ -27,8 +27,7 @@ module tbr_fv_cmd_check
     input logic                                        write_bytes_r,
     input logic       [NUM_CARRIERS-1:0]               abort_req_r,
     input logic       [NUM_CARRIERS-1:0]               abort_fire_r,
-    input logic       [NUM_CARRIERS-1:0]               addr_abort,
-    input epoch_set_t                                  flight_held
+    input logic       [NUM_CARRIERS-1:0]               addr_abort
 );
 
   // One remainder bit per wait cycle, as in tbr_cmd
@@ -124,8 +123,7 @@ module tbr_fv_cmd_check
 
   // PUSH WAIT AND ABORT WRITE
   // A held ABORT write can outlast the induction depth, so the decode of a
-  // pending transfer is tied to the stable APB inputs. The harness ties the
-  // record counts off, so the count's set stays empty.
+  // pending transfer is tied to the stable APB inputs.
   logic decode_ok;
   logic abort_req_ok;
   logic abort_fire_ok;
@@ -145,8 +143,6 @@ module tbr_fv_cmd_check
   assert property (@(posedge i_clk) !i_rst_n || abort_req_ok);
   a_cmd_abort_fire :
   assert property (@(posedge i_clk) !i_rst_n || abort_fire_ok);
-  a_cmd_flight_empty :
-  assert property (@(posedge i_clk) !i_rst_n || flight_held == '0);
 `else
   a_cmd_push_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_cnt_r <= PUSH_CNT_W'(PUSH_WAIT));
@@ -156,8 +152,6 @@ module tbr_fv_cmd_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_req_ok);
   a_cmd_abort_fire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_fire_ok);
-  a_cmd_flight_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_held == '0);
 `endif
 
 endmodule

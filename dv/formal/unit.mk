@@ -35,6 +35,8 @@ FORMAL_PROOFS := \
 	expand_small:tbr_expand:small \
 	disp_pool_small:tbr_disp_pool:small \
 	disp_pool_large:tbr_disp_pool:large \
+	cmd_flight_large:tbr_cmd_flight:large \
+	cmd_flight_small:tbr_cmd_flight:small \
 	fifo_depth3:tbr_fifo:depth3 \
 	fifo_depth4:tbr_fifo:depth4
 

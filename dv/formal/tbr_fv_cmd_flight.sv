@@ -1,0 +1,54 @@
+module tbr_fv_cmd_flight
+  import tbr_pkg::*;
+(
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [          1:0] i_rec_count,
+    input logic [CAR_IDX_W-1:0] i_rec_carrier,
+    input logic [  EPOCH_W-1:0] i_rec_epoch,
+    input logic                 i_lat_take,
+    input logic [CAR_IDX_W-1:0] i_lat_carrier,
+    input logic [  EPOCH_W-1:0] i_lat_epoch
+);
+
+  epoch_set_t held;
+  epoch_set_t expect_held;
+
+  tbr_cmd_flight u_flight (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rec_count  (i_rec_count),
+      .i_rec_carrier(i_rec_carrier),
+      .i_rec_epoch  (i_rec_epoch),
+      .i_lat_take   (i_lat_take),
+      .i_lat_carrier(i_lat_carrier),
+      .i_lat_epoch  (i_lat_epoch),
+      .o_held_epochs(held)
+  );
+
+  tbr_fv_cmd_flight_check u_check (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rec_count  (i_rec_count),
+      .i_rec_carrier(i_rec_carrier),
+      .i_rec_epoch  (i_rec_epoch),
+      .i_lat_take   (i_lat_take),
+      .i_lat_carrier(i_lat_carrier),
+      .i_lat_epoch  (i_lat_epoch),
+      .i_count      (u_flight.count_r),
+      .i_held       (held),
+      .o_expect_held(expect_held)
+  );
+
+`ifdef FORMAL
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  m_reset_first :
+  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+`endif
+
+endmodule

@@ -163,8 +163,8 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - `make pnr-link` times the abort and epoch paths across units with routed models of tbr_cmd and tbr_egr only. tbr_ing and tbr_disp enter with models of their synthesis, and the engine and tbr_rot always do, because they are not laid out whole.
 - The parts of split units keep 40% of the period on every port, so their port budgets do not add up. The paths between the parts of a unit are timed only by `make synth`, before placement. The port shares also assume that the reset reaches the block from a synchronizer flop on the block's clock and crosses the top's buffer tree in at most 407 ps, which no run checks.
 - A held `ABORT` write has no fixed bound: it waits until the REs it would make current again are dropped, and those can wait behind the other carrier's REs as long as its sink stalls. The APB port serves no other access meanwhile.
-- The counts of RE records per epoch in tbr_cmd (`tbr_cmd_flight`) are checked by simulation assertions and top-level tests, not by a proof. The tbr_cmd proof takes the held epochs as an input.
-- `rtl/tbr_cmd.sv` (697 lines) and `rtl/tbr_srch.sv` (654 lines) are past the 600-line guide of the house style.
+- The proofs of the RE record counts in tbr_cmd (`tbr_cmd_flight`) and of the held `ABORT` write assume that the path holds at most 353 records of one carrier and epoch and that a record enters with its carrier's epoch of that cycle or one of the two before. RTL assertions check both in simulation only.
+- `rtl/tbr_cmd.sv` (715 lines) and `rtl/tbr_srch.sv` (654 lines) are past the 600-line guide of the house style.
 - The whitening review found four cases that the RTL and the model still show, each a failing directed test in the known-issues list: the whitened error exceeds the whitening note's bound on a near-singular covariance at g = 1 (`test-irc-w2`, 164 LSB against 136), the pivot floor is compared with scaled-down pivots and can flag a positive pivot (`test-irc-w4`), the pivot cause can set after a finished abort of its carrier (`irc_abort_pivot`), and the bench's check of q is narrower than the bound (`test-irc-w6`). In every case the RTL matches the model bit for bit, and none is a data corruption or a hang: they concern the precision bound and the pivot cause. `doc/design_review.rst` gives the cases and the proposed fixes.
 - Mutant equivalence is proved with Yosys's `equiv_simple` and `equiv_induct` directly, not with eqy or mcy. eqy's SAT strategy with one partition per module proved M20 and M24. On M17 (tbr_srch) the out-of-memory killer ended both runs beside other jobs, the first at 10.6 GB and the second with eqy's default partitions, so eqy has not been tried there to its end.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_pivot bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.

@@ -264,7 +264,11 @@ the record.
 The error magnitudes need no absolute value, because ``q`` tells the sign of
 ``a - v r_k`` for every child. The exact square of each child is a 16x16
 product in stage 4. Its sum with the parent's exact metric is formed in the
-next pass, when E is read, because that sum is never compared.
+next pass, when E is read, because that sum is never compared. The
+termination test compares the first child's increment with the gap from
+``cb`` to the worst leaf, which stage 4 forms from registers while the
+increment is made, and that comparison is the last term to enter
+``o_load_ready``.
 
 Merges
 ~~~~~~

@@ -335,9 +335,14 @@ module tbr_srch
   logic                 first_wins;
   next_e                next_pre;
   logic                 no_candidate;
+  logic    [METRIC_W:0] leaf_gap;  // worst leaf less the parent metric
   logic                 first_beyond;
+  logic                 leaf_full;
   logic                 leaf_stop;
   logic                 cap_reached;
+  logic                 cap_stop;
+  logic                 stop_early;  // stops whatever the first child is
+  logic                 stop_late;  // stops if the first child is beyond the worst leaf
   logic                 want_retire;
   logic                 grant;
   logic                 retire;
@@ -357,37 +362,39 @@ module tbr_srch
   assign first_wins = first_ok && (least4_r.absent || first_inc < least4_r.diff);
   assign next_pre = first_wins ? NEXT_E : least4_r.list;
   assign no_candidate = least4_r.absent && !first_ok;
-  assign first_beyond = ({1'b0, node4.approx} + {1'b0, first_inc}) >= {1'b0, list_worst};
-  assign leaf_stop    = list_full && (least4_r.absent || least4_r.approx >= list_worst)
-                        && (!first_ok || first_beyond);
   assign cap_reached = ({1'b0, ctl4_r.iter} + 1'b1) >= (ITER_W + 1)'(job4_cap_r);
   assign grant = !buf_resv_r[buf_wr_r];
   assign used4 = USED_W'(ctl4_r.iter) + USED_W'(expand4);
 
+  // The first increment arrives late from the error registers, so the gap from the parent to the
+  // worst leaf is formed beside it and the increment meets a comparator alone.
+  assign leaf_gap = {1'b0, list_worst} - {1'b0, node4.approx};
+  assign first_beyond = leaf_gap[METRIC_W] || (first_inc >= leaf_gap[METRIC_W-1:0]);
+  assign leaf_full = list_full && (least4_r.absent || least4_r.approx >= list_worst);
+  assign leaf_stop = leaf_full && (!first_ok || first_beyond);
+
+  // Stop decision
   always_comb begin
-    want_retire  = 1'b0;
-    greedy_start = 1'b0;
-    cap_hit4     = ctl4_r.cap_hit;
+    stop_early = 1'b0;
+    stop_late  = 1'b0;
     if (ctl4_r.busy) begin
       unique case (ctl4_r.mode)
         MODE_NORMAL: begin
-          if (no_candidate || leaf_stop) begin
-            want_retire = 1'b1;
-          end else if (cap_reached) begin
-            cap_hit4 = 1'b1;
-            if (list_no_leaf && !child_leaves) begin
-              greedy_start = 1'b1;
-            end else begin
-              want_retire = 1'b1;
-            end
-          end
+          stop_early = no_candidate || (leaf_full && !first_ok)
+                       || (cap_reached && !(list_no_leaf && !child_leaves));
+          stop_late = leaf_full && first_ok;
         end
-        MODE_GREEDY: want_retire = child_leaves;
-        default:     want_retire = 1'b1;
+        MODE_GREEDY: stop_early = child_leaves;
+        default:     stop_early = 1'b1;
       endcase
     end
   end
 
+  assign want_retire = stop_early || (stop_late && first_beyond);
+  assign cap_stop     = ctl4_r.busy && (ctl4_r.mode == MODE_NORMAL) && !no_candidate && !leaf_stop
+                        && cap_reached;
+  assign cap_hit4 = ctl4_r.cap_hit || cap_stop;
+  assign greedy_start = cap_stop && list_no_leaf && !child_leaves;
   assign retire = want_retire && grant && !stale4;
 
   // Read by the testbench only, which counts the passes lost to a full result buffer
@@ -438,10 +445,16 @@ module tbr_srch
 
   // PENDING REGISTER
   logic any_idle;
+  logic ready_early;
+  logic ready_late;
 
-  // A job can be taken in the cycle the pending one starts, when another context is free.
-  assign any_idle     = (!ctl1_r.busy && !inject) || !ctl2_r.busy || !ctl3_r.busy || !ctl4_r.busy;
-  assign o_load_ready = i_rst_n && (!pend_valid_r || inject) && (any_idle || retire || stale4);
+  // A job can be taken in the cycle the pending one starts, when another context is free. The
+  // first child's leaf test is the latest term of the stop decision, so it enters last.
+  assign any_idle = (!ctl1_r.busy && !inject) || !ctl2_r.busy || !ctl3_r.busy || !ctl4_r.busy;
+  assign ready_early = any_idle || stale4 || (grant && stop_early);
+  assign ready_late = grant && stop_late;
+  assign o_load_ready = i_rst_n && (!pend_valid_r || inject)
+                        && (ready_early || (ready_late && first_beyond));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -32,6 +32,8 @@ module tbr_list
   localparam int NET = (LIVE <= 8) ? 8 : 16;
   localparam int NET_LEVELS = $clog2(NET);
   localparam int COLUMN = LEAF_MAX / LIST_E;  // leaves per column of the insertion
+  localparam int DROP_SPAN = 2;  // list entries per copy of the stage 4 drop flag
+  localparam int DROP_COPIES = (LIST_AB + DROP_SPAN - 1) / DROP_SPAN;
   localparam int LIST_A = 0;
   localparam int LIST_B = 1;
   localparam logic [1:0] SEL_A = 2'd1;
@@ -147,7 +149,6 @@ module tbr_list
 
   logic  [         1:0] s2_drop_r;  // by list, drop the head of the merge
   logic  [         1:0] s3_drop_r;
-  logic  [         1:0] s4_drop_r;
   logic                 s2_clear_r;
   logic                 s3_clear_r;
   logic                 s4_clear_r;
@@ -185,13 +186,14 @@ module tbr_list
   // A AND B MERGES
   // The selected head is the least record of its merge, so it is removed after the last level
   // by taking the merge from its second entry. A head from E is E1, which goes to A.
+  logic [1:0][DROP_COPIES-1:0] s4_drop_r;  // by list and slice of the list
+
   always_ff @(posedge i_clk) begin
     s2_drop_r[LIST_A] <= (i_s1_sel == SEL_A) || (i_s1_sel == SEL_E);
     s2_drop_r[LIST_B] <= (i_s1_sel == SEL_B);
     s2_clear_r        <= i_s1_clear || !i_rst_n;
     s3_drop_r         <= s2_drop_r;
     s3_clear_r        <= s2_clear_r || !i_rst_n;
-    s4_drop_r         <= s3_drop_r;
     s4_clear_r        <= s3_clear_r || !i_rst_n;
   end
 
@@ -326,10 +328,20 @@ module tbr_list
       assign out4 = in4;
     end
 
+    // The drop flag selects on every bit of the list, and ABC does not buffer a flop output.
+    // Each slice of DROP_SPAN entries therefore has its own copy, which keep stops Yosys from
+    // merging.
+    for (genvar copy = 0; copy < DROP_COPIES; copy++) begin : g_drop
+      (* keep *)
+      always_ff @(posedge i_clk) begin
+        s4_drop_r[list][copy] <= s3_drop_r[list];
+      end
+    end
+
     // Stage 4: drop the selected head, or every entry when the context starts a job or is idle
     always_comb begin
       for (int idx = 0; idx < LIST_AB; idx++) begin
-        done[idx] = s4_drop_r[list] ? out4[idx+1] : out4[idx];
+        done[idx] = s4_drop_r[list][idx/DROP_SPAN] ? out4[idx+1] : out4[idx];
         if (s4_clear_r) begin
           done[idx].absent = 1'b1;
         end
@@ -508,6 +520,11 @@ module tbr_list
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s4_write |-> e_sorted);
   a_leaf_sorted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) node_sorted(leaf_done));
+  // The copies can differ only before the first clock edge.
+  for (genvar list = 0; list < 2; list++) begin : g_drop_copies
+    a_drop_copies :
+    assert property (@(posedge i_clk) 1'b1 |=> s4_drop_r[list] == {DROP_COPIES{s4_drop_r[list][0]}});
+  end
   for (genvar idx = 0; idx < LIST_E; idx++) begin : g_exact_grows
     a_exact_grows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -317,7 +317,7 @@ Timing
 (``read_slang``, ABC mapping to the ASAP7 RVT slow-corner libraries with a
 2,712 ps target and ABC's own buffering) and times the netlist with OpenSTA at
 368.64 MHz. The clock is ideal, there are no wire parasitics, and inputs and
-outputs have zero external delay. The engine has 127,912 cells, 29,744 of them
+outputs have zero external delay. The engine has 128,651 cells, 29,768 of them
 flops.
 
 ``make place-engine`` takes that netlist through OpenROAD. It removes the
@@ -328,26 +328,27 @@ still ideal and nothing is routed. Buffer removal inside ``repair_timing`` is
 skipped, because it crashes the OpenROAD build that we use. The target reuses
 a netlist that is newer than the RTL and the synthesis scripts.
 
-We measured on the release RTL at 2,713 ps. Neither target has run since the
-engine gained its held-epoch output:
+We measured both targets at 2,712 ps on commit 1bb3539, which holds the RTL
+described here:
 
 ==========================================  =====================  ==========================
 Run                                         Worst slack            Failing endpoints
 ==========================================  =====================  ==========================
-``make synth-engine``                       +0.08 ns               none
+``make synth-engine``                       +0.68 ns               none
 ``make place-engine``                       +0.004 ns              none
 ==========================================  =====================  ==========================
 
-Before placement the worst path runs from the drop flag of list B in stage 4
-(``s4_drop_r``) into the new list. Its flop drives the 1,580 select inputs of
-the list without buffers, which ABC leaves to the placement repair, and the
-flop output alone takes 1.68 ns. The result buffer read pointer is the next
-such case (slack 0.68 ns). The worst path through logic is the adder tree of
-the partial residual in stage 2, with 0.85 ns of slack. The list merges now
-keep at least 1.15 ns.
+Before placement the worst path runs from the result buffer read pointer
+(``buf_rd_r``) back into itself. ABC does not buffer a flop output, so that
+flop drives its 1,762 loads alone and takes 1.37 ns. The stage 4 drop flag of
+a list (``s4_drop_r``) selects on all 1,580 bits of the list, so ``tbr_list``
+keeps one copy of it for every ``DROP_SPAN`` (two) entries. No copy drives
+more than 474 inputs, and the worst path from the copies keeps 1.68 ns. The
+worst path through logic is the adder tree of the partial residual in stage 2,
+with 0.84 ns of slack. The list merges keep at least 1.28 ns.
 
-On the release RTL, after placement, the engine met 2,713 ps at the slow
-corner with 4 ps to spare, and ``repair_timing`` leaves no failing endpoint. The worst path runs
+After placement the engine meets 2,712 ps at the slow corner with 4 ps to
+spare, and ``repair_timing`` leaves no failing endpoint. The worst path runs
 from the key of E1 (``s1_e_r``) through the comparators of the leaf column
 insertion and the select tree of its column into the stage 2 leaf register
 (``s2_leaf_r``). The margin is small, so any logic added to the stage 1 leaf

@@ -88,16 +88,6 @@ paths between the parts of a unit are timed only by the unit's own synthesis
 in ``make synth``, before placement. The minimum delays (50 ps on inputs,
 -50 ps on outputs) give 50 ps of hold margin both ways on every design.
 
-Measured with ``make synth-unit`` under these shares (large build, slack in
-ps, before placement):
-
-========  ========  ========  =====================================  ======
-Unit      Setup WC  Setup BC  Worst path at WC                       Result
-========  ========  ========  =====================================  ======
-tbr_disp  262.2     481.4     ``i_load_ready`` to ``o_load_valid``   pass
-tbr_egr   301.7     425.7     ``i_m_tready`` to ``o_events``         pass
-========  ========  ========  =====================================  ======
-
 Port delays are counted from the clock pin of the unit's first flop by name
 (``-reference_pin``), because the neighbouring units sit on the same clock
 tree. After clock tree synthesis that pin carries the propagated latency of
@@ -116,9 +106,10 @@ The exceptions are these:
   hold after clock tree synthesis.
 - Hold is repaired with a margin of 30 ps (``HOLD_SLACK_MARGIN``), because the
   repair sees estimated parasitics and sign-off sees extracted ones. On the
-  five layouts timed with their extracted parasitics (Layout) the smallest
-  hold slack is 19.7 ps, at BC in tbr_egr. The margin is not lowered, because
-  the largest layouts have not run with the extracted parasitics yet.
+  twelve layouts timed with their extracted parasitics (Layout) the smallest
+  hold slack is 19.4 ps, at BC in ``tbr_qr_pivot``, which is 10.6 ps below
+  the repair's target. The margin stays at 30 ps, so every layout keeps 19 ps
+  of hold slack or more.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script
   (``SYN_AREA_UNITS``) to save synthesis time. They are wide adder arrays with
   much setup slack, and the speed script takes 26 s of ABC on a CORDIC stage
@@ -324,35 +315,45 @@ tbr_llr holds 15,651 cells (``make pnr-shell``).
 
 Measured with ``make pnr UNIT=<unit>`` (small build, unit ports on the
 shares above, parts on 40%, timed with the extracted parasitics read back,
-slack in ps). The units read the RTL of commit 5a83d5d, the parts their
-modules as they stand there, and every layout was synthesized from the same
-text of its modules:
+slack in ps). Each layout read the text of its modules as it stands in the
+commit of the last column, which is also their text now, except that tbr_cmd
+has since gained assertions, which synthesis does not read. Commit 5a83d5d
+differs from ead3267 in the package function ``epoch_bit`` alone, written as
+a shift in ead3267 with the same logic (Gate-level simulation):
 
-=========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ======
-Unit or part               Cells   Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Result
-=========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ======
-tbr_cmd                    6,853   949     0       452.7     587.3     74.3     29.3     0         0    28 min    pass
-tbr_egr                    8,151   1,271   3       346.0     455.0     41.8     19.7     0         0    50 min    pass
-``tbr_srch_expand``        19,662  970     0       49.1      507.0     35.8     25.7     0         0    48 min    pass
-``tbr_llr_bit``            1,301   90      0       872.1     1282.1    78.4     33.8     0         0    6 min     pass
-``tbr_irc_scale_entry``    11,493  757     0       45.8      883.5     83.3     32.0     0         0    27 min    pass
-=========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  ======
+=========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  =======  ======
+Unit or part               Cells   Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Commit   Result
+=========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  =======  ======
+tbr_cmd                    6,853   949     0       452.7     587.3     74.3     29.3     0         0    28 min    5a83d5d  pass
+tbr_egr                    8,151   1,271   3       346.0     455.0     41.8     19.7     0         0    50 min    5a83d5d  pass
+tbr_disp                   14,627  2,211   3       292.0     424.8     47.9     24.0     0         0    69 min    ead3267  pass
+tbr_ing                    29,072  4,831   0       414.4     587.9     83.0     26.7     0         0    see text  ead3267  pass
+``tbr_srch_expand``        19,662  970     0       49.1      507.0     35.8     25.7     0         0    48 min    5a83d5d  pass
+``tbr_llr_leaf``           4,453   556     0       388.9     1068.3    89.5     30.6     0         0    14 min    ead3267  pass
+``tbr_llr_bit``            1,301   90      0       872.1     1282.1    78.4     33.8     0         0    6 min     5a83d5d  pass
+``tbr_qr_pivot``           24,880  1,273   6       38.0      874.8     67.5     19.4     0         0    82 min    ead3267  pass
+``tbr_qr_cordic``          4,804   339     0       675.3     1179.3    60.8     26.9     0         0    14 min    ead3267  pass
+``tbr_irc_buffer``         12,697  1,771   14      382.3     451.4     73.5     26.2     0         0    74 min    ead3267  pass
+``tbr_irc_scale_root``     9,696   601     0       957.7     1278.8    90.7     31.1     0         0    37 min    ead3267  pass
+``tbr_irc_scale_entry``    11,493  757     0       45.8      883.5     83.3     32.0     0         0    27 min    5a83d5d  pass
+=========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  =======  ======
 
 Every route summary reports no unannotated driver that reaches a load. The
 drivers without a load (the clock tree's dummy loads and unused inputs) are
-counted apart. The cell counts are those after routing.
+counted apart. The cell counts are those after routing. The out-of-memory
+killer ended the detailed routing of tbr_ing twice, beside other layouts and
+builds, and the run was resumed from its routing guides each time. Its last
+detailed routing took 77 minutes, and the whole run about three hours.
+Detailed routing peaked at 9.7 GB on tbr_ing and 8.6 GB on ``tbr_qr_pivot``.
 
-The other units and parts have not been laid out with the parasitics read
-back, so they have no valid layout verdict: tbr_disp (stopped in detailed
-routing, not finished), tbr_ing, ``tbr_list``, ``tbr_llr_leaf``,
-``tbr_rot_row``, ``tbr_qr_scale``, ``tbr_qr_pivot``, ``tbr_qr_cordic``,
-``tbr_qr_out``, ``tbr_irc_apply_row``, ``tbr_irc_buffer``,
-``tbr_irc_lane_half`` and ``tbr_irc_scale_root``. Their earlier runs, on the
-release RTL, timed every route without wires and at 2,713 ps, and took 13 to
-238 minutes each (``tbr_list`` 71 minutes and 16.3 GB, ``tbr_disp`` 169
-minutes). Against those runs the three parts laid out again lost 43 to
-112 ps of setup slack at WC, and every hold slack of the five layouts above
-stayed at 19 ps or more with the 30 ps repair margin.
+These units and parts have not been laid out with the parasitics read back
+and have no valid layout verdict: ``tbr_list``, ``tbr_rot_row``,
+``tbr_qr_scale``, ``tbr_qr_out``, ``tbr_irc_apply_row`` and
+``tbr_irc_lane_half``. Their modules are unchanged since the release, whose
+runs timed every route without wires and at 2,713 ps and took 56 to 238
+minutes each (``tbr_list`` 16.3 GB). Against those runs the parts laid out
+again lost 43 to 173 ps of setup slack at WC (``tbr_qr_pivot`` the most), and
+every hold slack above is 19 ps or more with the 30 ps repair margin.
 
 ``tbr_qr_out`` keeps its side value registered inside the part, because
 without that register it missed setup by 194.8 ps after global routing.
@@ -379,14 +380,17 @@ variables as the views of the whole-design synthesis. One block stands for
 every instance of a part, so a unit whose parts differ by instance cannot be
 laid out this way (tbr_qr and tbr_irc, ``SHELL_MIXED_PARTS``).
 
-On tbr_llr both blocks pass (``tbr_llr_leaf`` 4,454 cells, +567.2 and
+The shell of tbr_llr was laid out on the release RTL, when routes were timed
+without wires and at 2,713 ps, and has not been laid out again since tbr_llr
+gained its held-epoch output, so the figures below are no verdict on this RTL.
+Both blocks passed (``tbr_llr_leaf`` 4,454 cells, +567.2 and
 +1,118.4 ps of setup slack at WC and BC, +91.0 and +31.4 ps of hold, and
 ``tbr_llr_bit`` 1,301 cells, +914.6, +1,283.6, +82.4 and +32.7 ps, each
 with every net routed and no DRC marker). The shell holds 15,651 cells and
 24 blocks. Global routing left no overflow. Detailed routing needs about
 18 GB here. A first run on two threads was stopped in its second pass to free
 memory for the gate-level runs, and a second was ended by the out-of-memory
-killer. The third resumed at detailed routing on six threads and passes:
+killer. The third resumed at detailed routing on six threads and passed:
 
 ==========================  ======  =====  ========  ========  =======  =======  ========  ===  ======
 Layout                      Cells   Flops  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Result
@@ -494,17 +498,20 @@ tbr_cmd   5,539     pass         fail, all cycles  pass, 736, 1,157    2.3
 tbr_ing   28,273    pass         fail, all cycles  pass, 736, 1,157    3.4
 tbr_rot             pass         fail, all cycles  pass, 736           18.2
 tbr_disp  13,766    pass         fail, all cycles  pass, 736, 1,157    2.9
-tbr_srch  94,223    pass         fail, all cycles  pass, 736, 1,157    10.0
+tbr_srch  95,049    pass         fail, all cycles  pass, 736
 tbr_llr   66,717    pass         fail, all cycles  pass, 736, 1,157    4.5
 tbr_egr   7,334     pass         fail, all cycles  pass, 736, 1,157    2.9
 tbr_irc   by parts
 tbr_qr    by parts
 ========  ========  ===========  ================  ==================  =========
 
-The rows of tbr_cmd, tbr_ing, tbr_disp, tbr_srch, tbr_llr and tbr_egr are of
-the RTL at commit 7b76ece, which holds an ``ABORT`` write while its target
-epoch is in use. Their run time is that of ``make gate-smoke``, with its
-testbench build and both tests. The tbr_rot row is of the release RTL, whose
+The rows of tbr_cmd, tbr_ing, tbr_disp, tbr_llr and tbr_egr are of the RTL
+at commit 7b76ece, which holds an ``ABORT`` write while its target epoch is
+in use. Their run time is that of ``make gate-smoke``, with its testbench
+build and both tests. The tbr_srch row is of commit abf5b9f, whose stop
+decision lets the first child's leaf test enter the load ready last. It ran
+``smoke`` only, and its time was not taken. At 7b76ece the engine's netlist
+had passed ``abort`` as well. The tbr_rot row is of the release RTL, whose
 tbr_rot is unchanged. It ran ``smoke`` only, its time is that of the
 testbench build alone, and its cells were not counted. ``smoke`` takes 736
 cycles, as on the RTL. tbr_disp and tbr_egr add 3 macros each. The engine's
@@ -582,12 +589,11 @@ Not run
   on four cores pinned to it, beside a layout and builds of lower priority.
 - ``make pnr`` without ``UNIT``, and ``make pnr-parts``, as one target. Each
   unit and part was laid out with its own ``make pnr UNIT=<unit>``.
-- ``make pnr-shell`` on tbr_rot and tbr_srch.
-- ``make synth`` and ``make pnr`` under the port shares of the table. Only
-  the ``make synth-unit`` runs of tbr_cmd, tbr_disp and tbr_egr have used
-  them.
-- ``make pnr-link`` on routed units. ``make pnr-view`` has run on the route
-  of ``tbr_llr_bit`` alone.
+- ``make pnr UNIT=<unit>`` with the extracted parasitics read back on
+  ``tbr_list``, ``tbr_rot_row``, ``tbr_qr_scale``, ``tbr_qr_out``,
+  ``tbr_irc_apply_row`` and ``tbr_irc_lane_half`` (Layout).
+- ``make pnr-shell`` on this RTL. The tbr_llr shell ran on the release RTL
+  only, and the shells of tbr_rot and tbr_srch have never run.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as
   whole netlists.
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five

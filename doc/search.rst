@@ -354,10 +354,6 @@ insertion and the select tree of its column into the stage 2 leaf register
 (``s2_leaf_r``). The margin is small, so any logic added to the stage 1 leaf
 insertion must be timed again.
 
-The engine before these changes gave -0.11 ns with 198 endpoints failing, in
-the first A and B merge level and the leaf merge of stage 1 and in the leaf
-write of the result buffer.
-
 Area
 ~~~~
 
@@ -373,7 +369,7 @@ List A (stage 1)                                1,580
 List B (stage 1)                                1,580
 List E with the parent's exact metric             584
 Leaf list (stage 1)                             1,696
-A and B merge registers, stages 2 to 4         11,385
+A and B merge registers, stages 2 to 4         11,393
 Leaf merge registers, stages 2 to 4             5,113
 Job records, per thread (``job_r``)             1,796
 Job record read ahead (``job_next_r``)            391
@@ -382,7 +378,8 @@ Tag and cap of stage 4                             65
 Result buffer                                   3,522
 Expansion pipeline                              1,522
 Contexts                                           60
-Total                                          29,744
+Held epochs (``o_held_epochs``)                    16
+Total                                          29,768
 =============================================  ======
 
 The merge registers of A and B hold 12 records per list and stage, where they

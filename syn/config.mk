@@ -37,7 +37,6 @@ export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP ?= 1
 
 # Hold is repaired on estimated parasitics and signed off on extracted ones,
-# so the repair keeps 30 ps in hand. On the five layouts timed with their
-# extracted parasitics the smallest hold slack is 19.7 ps (tbr_egr, BC), and
-# the largest layouts have not run with them yet, so the margin stays.
+# so the repair keeps 30 ps in hand. On twelve extracted routes the smallest
+# hold slack is 19.4 ps, 10.6 ps below the repair's target.
 export HOLD_SLACK_MARGIN ?= 30

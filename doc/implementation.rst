@@ -106,7 +106,7 @@ The exceptions are these:
   hold after clock tree synthesis.
 - Hold is repaired with a margin of 30 ps (``HOLD_SLACK_MARGIN``), because the
   repair sees estimated parasitics and sign-off sees extracted ones. On the
-  twelve layouts timed with their extracted parasitics (Layout) the smallest
+  thirteen layouts timed with their extracted parasitics (Layout) the smallest
   hold slack is 19.4 ps, at BC in ``tbr_qr_pivot``, which is 10.6 ps below
   the repair's target. The margin stays at 30 ps, so every layout keeps 19 ps
   of hold slack or more.
@@ -133,11 +133,14 @@ under each RAM owner (``MACRO_OWNERS_<unit>``). It fails on a latch, a
 negative setup slack or an owner without a macro. tbr_list is synthesized
 inside tbr_srch.
 
-Measured with ``make synth`` on commit 5a83d5d, whose netlists of tbr_irc,
-tbr_qr and the engine are checked by ``make synth-abstract`` inside it, and
-with ``make synth-unit`` on the netlists of the same run for the other units
-(large build, port shares above, slack in ps, hold before any repair,
-"Internal" is register to register at WC):
+Measured with ``make synth`` on commit 5a83d5d, whose netlists of tbr_irc
+and tbr_qr are checked by ``make synth-abstract`` inside it, and with
+``make synth-unit`` on the netlists of the same run for tbr_cmd, tbr_ing,
+tbr_rot and tbr_disp. The tbr_llr and tbr_egr rows are ``make synth-unit``
+on commit ead3267, and the tbr_srch row on commit abf5b9f, whose stop
+decision lets the first child's leaf test enter the load ready last (large
+build, port shares above, slack in ps, hold before any repair, "Internal" is
+register to register at WC):
 
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 Unit      Cells      Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal  Result
@@ -148,15 +151,16 @@ tbr_irc   1,154,417  57,848  22      363.5     959.4     0.0      -6.8     1344.
 tbr_qr    1,489,863  98,737  48      1067.8    1216.4    32.6     -6.4     1531.4    pass
 tbr_rot   118,881    17,600  8       375.4     606.7     0.0      0.0      1151.6    pass
 tbr_disp  37,473     6,246   14      327.2     438.6     0.0      -6.8     1355.1    pass
-tbr_srch  149,801    29,865  0       31.5      576.7     37.8     -6.8     1053.4    pass
-tbr_llr   not run  
-tbr_egr   not run  
+tbr_srch  147,348    29,865  0       322.3     557.3     37.8     -6.8     1130.4    pass
+tbr_llr   294,178    19,758  0       207.4     526.3     37.8     -6.8     1005.5    pass
+tbr_egr   24,697     3,450   12      372.6     459.6     0.0      -6.4     1344.0    pass
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 
-The own checks of tbr_llr and tbr_egr were not run on this RTL, because the
-session ended first. Their netlists entered the linked timing, which passes.
-The smallest margin is the engine's, from its stage-4 error register to
-``o_load_ready``, which has 55% of the period. The 48 macros of tbr_qr are 26
+The engine of commit 5a83d5d had 31.5 ps from its stage-4 error register to
+``o_load_ready``, which has 55% of the period. The tbr_llr check took 159
+minutes, most of it in the timing of its 294,178 cells. The drop flag copies
+of ``tbr_list`` (commit 1bb3539) have been timed by ``make synth-engine`` and
+``make place-engine`` only (search engine note, Timing). The 48 macros of tbr_qr are 26
 for the reorder RAMs, 6 for the tag delay lines, 2 for the sideband and 14
 for the output buffer, and its CORDIC data path holds 80% of its cells.
 
@@ -331,6 +335,7 @@ tbr_ing                    29,072  4,831   0       414.4     587.9     83.0     
 ``tbr_srch_expand``        19,662  970     0       49.1      507.0     35.8     25.7     0         0    48 min    5a83d5d  pass
 ``tbr_llr_leaf``           4,453   556     0       388.9     1068.3    89.5     30.6     0         0    14 min    ead3267  pass
 ``tbr_llr_bit``            1,301   90      0       872.1     1282.1    78.4     33.8     0         0    6 min     5a83d5d  pass
+``tbr_qr_scale``           36,422  2,890   0       715.3     1492.4    32.5     23.6     0         0    136 min   ead3267  pass
 ``tbr_qr_pivot``           24,880  1,273   6       38.0      874.8     67.5     19.4     0         0    82 min    ead3267  pass
 ``tbr_qr_cordic``          4,804   339     0       675.3     1179.3    60.8     26.9     0         0    14 min    ead3267  pass
 ``tbr_irc_buffer``         12,697  1,771   14      382.3     451.4     73.5     26.2     0         0    74 min    ead3267  pass
@@ -344,12 +349,13 @@ counted apart. The cell counts are those after routing. The out-of-memory
 killer ended the detailed routing of tbr_ing twice, beside other layouts and
 builds, and the run was resumed from its routing guides each time. Its last
 detailed routing took 77 minutes, and the whole run about three hours.
-Detailed routing peaked at 9.7 GB on tbr_ing and 8.6 GB on ``tbr_qr_pivot``.
+The detailed routing of ``tbr_qr_scale`` was held stopped for 26 minutes while
+tbr_ing finished, which its run time includes. Detailed routing peaked at
+11.0 GB on ``tbr_qr_scale``, 9.7 GB on tbr_ing and 8.6 GB on ``tbr_qr_pivot``.
 
 These units and parts have not been laid out with the parasitics read back
 and have no valid layout verdict: ``tbr_list``, ``tbr_rot_row``,
-``tbr_qr_scale``, ``tbr_qr_out``, ``tbr_irc_apply_row`` and
-``tbr_irc_lane_half``. Their modules are unchanged since the release, whose
+``tbr_qr_out``, ``tbr_irc_apply_row`` and ``tbr_irc_lane_half``. Their modules are unchanged since the release, whose
 runs timed every route without wires and at 2,713 ps and took 56 to 238
 minutes each (``tbr_list`` 16.3 GB). Against those runs the parts laid out
 again lost 43 to 173 ps of setup slack at WC (``tbr_qr_pivot`` the most), and
@@ -434,30 +440,30 @@ is the load ready that returns as load valid through tbr_disp. The top's
 wires are not placed and count as zero, and hold is reported but not judged,
 because the top has no clock tree of its own.
 
-Measured with ``make pnr-link LINK_ROUTED="tbr_cmd tbr_egr" LINK_SYNTH="tbr_ing
-tbr_disp tbr_srch tbr_rot"`` on commit 5a83d5d, because tbr_ing and tbr_disp
-have no layout of this RTL (slack in ps):
+Measured with ``make pnr-link PNR_HOME=<folder>`` on commit 264e1aa, with the
+routes of the layout table above for tbr_cmd, tbr_egr, tbr_ing and tbr_disp
+and the synthesis of this commit for the engine and tbr_rot (slack in ps):
 
 ===========================  ========  ========  =======  =======
 Link                         Setup WC  Setup BC  Hold WC  Hold BC
 ===========================  ========  ========  =======  =======
-tbr_cmd to tbr_egr           1162.5    1802.0    254.9    310.2
-tbr_cmd to tbr_ing           1915.6    2219.9    239.4    211.8
-tbr_cmd to tbr_cmd           1687.0    1965.2    357.0    382.7
-tbr_cmd to tbr_disp          1495.2    1832.5    237.0    218.9
-tbr_cmd to engine            1694.4    1832.7    316.7    259.3
-tbr_cmd to tbr_rot           2069.7    2190.9    512.5    470.3
-tbr_disp to engine           2131.3    2247.3    123.3    106.0
-engine to tbr_disp           597.6     916.4     1593.2   1514.2
-engine to engine             796.9     916.6     1729.8   1687.7
-tbr_rot to tbr_disp          1938.7    2118.4    262.1    213.3
+tbr_cmd to tbr_egr           1162.2    1802.7    260.2    312.6
+tbr_cmd to tbr_ing           1654.9    2021.9    261.4    312.9
+tbr_cmd to tbr_cmd           1683.3    1943.1    363.1    385.2
+tbr_cmd to tbr_disp          1426.4    1816.5    272.1    321.5
+tbr_cmd to engine            1751.7    1888.6    327.9    261.2
+tbr_cmd to tbr_rot           2048.6    2160.6    539.9    492.3
+tbr_disp to engine           2065.5    2178.6    248.6    227.6
+engine to tbr_disp           680.6     1050.1    1272.5   1229.5
+engine to engine             1005.9    1122.2    1352.4   1310.7
+tbr_rot to tbr_disp          1827.4    2014.8    349.5    314.8
 ===========================  ========  ========  =======  =======
 
-Every link passes, and the linked top has +450.0 and +677.8 ps of setup
-slack. The run fails nonetheless, because the small engine misses its own
-share of the period by 0.3 ps at WC, from the stage-4 error register to
-``o_load_ready`` (45% of the period as output delay). The same path is the
-assembled one from the engine to tbr_disp, which has 597.6 ps to spare.
+Every link and every unit passes, and the linked top has +436.1 and +677.8
+ps of setup slack. The small engine keeps 259.4 ps within its own share at
+``o_load_ready``. tbr_cmd and tbr_egr were laid out on commit 5a83d5d, whose
+text of both differs from this commit only in the assertions of tbr_cmd and
+the package line of ``epoch_bit``.
 
 Gate-level simulation
 ---------------------
@@ -590,8 +596,8 @@ Not run
 - ``make pnr`` without ``UNIT``, and ``make pnr-parts``, as one target. Each
   unit and part was laid out with its own ``make pnr UNIT=<unit>``.
 - ``make pnr UNIT=<unit>`` with the extracted parasitics read back on
-  ``tbr_list``, ``tbr_rot_row``, ``tbr_qr_scale``, ``tbr_qr_out``,
-  ``tbr_irc_apply_row`` and ``tbr_irc_lane_half`` (Layout).
+  ``tbr_list``, ``tbr_rot_row``, ``tbr_qr_out``, ``tbr_irc_apply_row`` and
+  ``tbr_irc_lane_half`` (Layout).
 - ``make pnr-shell`` on this RTL. The tbr_llr shell ran on the release RTL
   only, and the shells of tbr_rot and tbr_srch have never run.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as

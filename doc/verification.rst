@@ -699,24 +699,27 @@ on the wall time of a machine with fewer cores.
 
 At release 1.0, ``.ci/run`` on a clean clone pinned to two cores
 (``taskset -c 0,1``, ``JOBS=2``) took 2,359 s (39.3 minutes) and 4,668 CPU
-seconds. It has not been timed on two cores since. On commit 5a83d5d it ran
-on four cores (``taskset -c 4-7``, ``JOBS=3``) beside a synthesis and two
-layouts on the other cores, and took 1,712 s (28.5 minutes) and 6,493 CPU
-seconds, with 109 passed, 0 failed and the 5 known issues failing as listed:
+seconds. It has not been timed on two cores since. On commit 264e1aa it ran
+on four cores (``taskset -c 4-7``, ``JOBS=3``) beside two layouts, a linked
+timing and gate-level runs on the other cores, and took 2,424 s (40.4
+minutes) and 9,100 CPU seconds, with 123 passed, 0 failed and the 5 known
+issues failing as listed:
 
 ============================================  ==========  ========
 Stage                                         CPU (s)     Wall (s)
 ============================================  ==========  ========
-``make lint``                                 49          144
-``make elab``                                 176         392
-``make formal``                               1,433       1,689
-``make tb-small``                             275         441
-``make tb-large``                             479         596
-``make test`` (unit benches and top level)    2,275       1,089
-``make coverage`` (unit benches included)     13          13
-``make mutants``                              1,793       1,261
+``make lint``                                 57          164
+``make elab``                                 230         567
+``make formal``                               2,099       2,424
+``make tb-small``                             397         741
+``make tb-large``                             731         947
+``make test`` (unit benches and top level)    3,010       1,428
+``make coverage`` (unit benches included)     19          20
+``make mutants``                              2,557       1,844
 ============================================  ==========  ========
 
 The stages overlap, so their wall times add up to more than the whole. The
-CPU sum divided by two cores gives about 54 minutes, a lower bound for a
+CPU sum divided by two cores gives about 76 minutes, a lower bound for a
 two-core run, against the aim of half an hour and the limit of 120 minutes.
+The longest single proof (``list_stages_large``) took 1,871 s of wall time
+here, beside the other stages.

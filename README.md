@@ -129,7 +129,7 @@ of this RTL is not complete, as the known issues say.
 | Robustness mix on full symbols, other carrier against a clean run of its own input (release) | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`) |
 | Input stall after a truncated symbol of 1,638 missing REs (release) | the interface specification's bound, 2,226 cycles here | 1,697 cycles | `make test-long` (`robust_full`) |
 | Head-of-line drain after a long sink stall | | 1.00 RE/cycle | `make test` (`hol_drain`) |
-| Longest held `ABORT` write: eighth of eight back to back while the aborted job's REs are in the front end, and random bursts of up to 20 writes under traffic (40 bursts) | | 213 cycles (small), 365 cycles (large); 239 (small), 1,196 (large) | `make test` (`abort_repeat +ABORTS=8`), and `abort_storm` with the plusargs of the long list, run alone |
+| Longest held `ABORT` write: eighth of eight back to back while the aborted job's REs are in the front end, random bursts of up to 20 writes under traffic (40 bursts), and a write whose REs wait behind the other carrier's | | 213 cycles (small), 365 cycles (large); 239 (small), 1,196 (large); 748 (large) behind the other carrier's REs while the sink stops for 600 cycles | `make test` (`abort_repeat +ABORTS=8`), `abort_storm` with the plusargs of the long list, run alone, and `make test` (`abort_held_behind`) |
 | 4x4 16-QAM vector error rate at 1e-2 vs exhaustive ML, seeds 1, 2, 3 (release) | within 0.3 dB | 0.18, 0.19, 0.17 dB (60,000 vectors a point) | `make accuracy` |
 | Whitening, 2 layers of 16-QAM with one interferer at 0 to 40 dB above the noise, irc=1 vs float ML on the whitened signal (release) | within 0.3 dB | 0.00 to 0.03 dB (40,000 vectors a point) | `make accuracy` |
 | 4x4 64-QAM at 24 dB, LLR signs agreeing with unbounded max-log where above 1.0 (release) | at least 99% | 99.83% | `make accuracy` |
@@ -137,17 +137,17 @@ of this RTL is not complete, as the known issues say.
 | tbr_qr latency and rate (release) | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
 | tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 77 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
 | tbr_qr size and slack, slow and fast corners, shares of this RTL | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,068 and +1,216 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
-| Engine worst slack before placement, slow corner, 2.713 ns (release) | 0 ps or more | +0.08 ns | `make synth-engine` |
-| Engine worst slack after placement, slow corner, 2.713 ns (release) | 0 ps or more | +0.004 ns, no failing endpoint | `make place-engine` |
-| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 5 of 18 run on this RTL, all pass: tbr_cmd (+453 and +587 ps setup, +74 and +29 ps hold), tbr_egr (+346, +455, +42, +20), `tbr_srch_expand` (+49, +507, +36, +26), `tbr_llr_bit` (+872, +1,282, +78, +34) and `tbr_irc_scale_entry` (+46, +884, +83, +32). tbr_disp was stopped in detailed routing, and the other 12 units and parts and the shells have not been laid out again (see the known issues) | `make pnr UNIT=<unit>`, each on its own |
-| Abort and epoch paths across units, small build, with routed models of tbr_cmd and tbr_egr and synthesized ones of tbr_ing, tbr_disp, the engines and tbr_rot | 0 ps or more on every link, each unit within its own shares | every link passes at both corners, smallest +598 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,163 ps; the engine misses its own share of the period by 0.3 ps (`o_load_ready`), so the run fails | `make pnr-link` |
-| Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` and `abort` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_srch, tbr_llr, tbr_egr and the netlists `tbr_irc` and `tbr_irc_apply` of commit 7b76ece pass, and each fails without reset. tbr_rot and the other ten netlists of tbr_irc and tbr_qr, whose modules are unchanged, passed on the release RTL (release) | `make gate-check`, `make gate-smoke` |
-| Linked large build, worst setup slack at the slow and fast corners, every link timed, shares of this RTL | 0 ps or more | +484 and +889 ps, the smallest link (engine load ready into the tbr_disp pool) | `make synth` |
+| Engine worst slack before placement, slow corner, 2,712 ps | 0 ps or more | +0.68 ns, no failing endpoint, on commit 1bb3539 | `make synth-engine` |
+| Engine worst slack after placement, slow corner, 2,712 ps | 0 ps or more | +0.004 ns, no failing endpoint, on commit 1bb3539 | `make place-engine` |
+| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 13 of 18 run on this RTL, all pass. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +19.4 ps (`tbr_qr_pivot`, BC). `tbr_list`, `tbr_rot_row`, `tbr_qr_out`, `tbr_irc_apply_row`, `tbr_irc_lane_half` and the shells have not been laid out again (see the known issues) | `make pnr UNIT=<unit>`, each on its own |
+| Abort and epoch paths across units, small build, with routed models of tbr_cmd, tbr_egr, tbr_ing and tbr_disp and synthesized ones of the engines and tbr_rot | 0 ps or more on every link, each unit within its own shares | every link and unit passes at both corners on commit 264e1aa, smallest +681 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,162 ps | `make pnr-link` |
+| Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` and `abort` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_llr, tbr_egr and the netlists `tbr_irc` and `tbr_irc_apply` of commit 7b76ece pass, and so does tbr_srch of commit abf5b9f (`smoke` only), and each fails without reset. tbr_rot and the other ten netlists of tbr_irc and tbr_qr, whose modules are unchanged, passed on the release RTL (release) | `make gate-check`, `make gate-smoke` |
+| Linked large build, worst setup slack at the slow and fast corners, every link timed, shares of this RTL | 0 ps or more | +484 and +889 ps on commit 5a83d5d, the smallest link (engine load ready into the tbr_disp pool) | `make synth` |
 | Wall time of the whole-design synthesis and linked timing | well under two hours | 68 minutes on four cores (`taskset -c 0-3`) beside `.ci/run` and two layouts on the other four, 10,485 CPU seconds (release: 41 minutes, 5,589 CPU seconds) | `make synth` |
-| Proofs | | 29 pass, in `.ci/run` on commit 5a83d5d: 19 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 98.7% lines (3,238 of 3,281), 97.0% branches (905 of 933), 69 of 69 points, in `.ci/run` on commit 5a83d5d | `make coverage` |
-| Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive, in `.ci/run` on commit 5a83d5d | `make mutants` |
-| `.ci/run` on a clean clone of commit 5a83d5d, 4 cores (`taskset -c 4-7`, `JOBS=3`) beside a synthesis and layouts | 120 minutes, aim 30 on 2 cores | 28.5 minutes and 6,493 CPU seconds, 109 passed, 0 failed, the 5 known issues failing as listed. Not timed on 2 cores since release 1.0 (39.3 minutes). Later commits change documents and `syn/` only | `.ci/run` |
+| Proofs | | 31 pass, in `.ci/run` on commit 264e1aa: 21 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
+| Line and branch coverage, cover points | 90%, every point | 98.7% lines (3,235 of 3,278), 97.0% branches (901 of 929), 69 of 69 points, in `.ci/run` on commit 264e1aa | `make coverage` |
+| Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive, in `.ci/run` on commit 264e1aa | `make mutants` |
+| `.ci/run` on a clean clone of commit 264e1aa, 4 cores (`taskset -c 4-7`, `JOBS=3`) beside two layouts, a linked timing and gate-level runs | 120 minutes, aim 30 on 2 cores | 40.4 minutes and 9,100 CPU seconds, 123 passed, 0 failed, the 5 known issues failing as listed. Not timed on 2 cores since release 1.0 (39.3 minutes). Later commits change documents and comments only | `.ci/run` |
 
 `doc/implementation.rst` gives the synthesis, layout and gate-level results
 per unit and part, and `doc/verification.rst` the CI time per stage.
@@ -157,14 +157,14 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, before placement (worst register-to-register slack of each unit at the slow corner in `doc/implementation.rst`, Synthesis). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
 - tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run).
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
-- The layouts of this RTL are not complete. With the extracted parasitics read back and the new port shares, tbr_cmd, tbr_egr and the parts `tbr_srch_expand`, `tbr_llr_bit` and `tbr_irc_scale_entry` pass (`doc/implementation.rst`, Layout). tbr_disp was stopped in detailed routing, and tbr_ing, `tbr_list`, `tbr_llr_leaf`, `tbr_rot_row`, the four tbr_qr parts, `tbr_irc_apply_row`, `tbr_irc_buffer`, `tbr_irc_lane_half`, `tbr_irc_scale_root` and the shells of tbr_llr and tbr_rot have not been laid out again. Their earlier verdicts were timed without wires and at 2,713 ps, so they have none that counts. At release these runs took 13 to 238 minutes each, and `tbr_list` needs 16.3 GB.
-- `make synth` on this RTL passes its linked timing, but the own checks of tbr_llr and tbr_egr (`make synth-unit`) were not run on it.
-- The engine has not been placed again (`make place-engine`) since it gained its held-epoch output and the period became 2,712 ps. At release it met 368.64 MHz with 4 ps to spare.
-- `make pnr-link` times the abort and epoch paths across units with routed models of tbr_cmd and tbr_egr only. tbr_ing and tbr_disp enter with models of their synthesis, and the engine and tbr_rot always do, because they are not laid out whole.
+- The layouts of this RTL are not complete. With the extracted parasitics read back and the new port shares, tbr_cmd, tbr_egr, tbr_disp, tbr_ing and nine parts pass (`doc/implementation.rst`, Layout). `tbr_list`, `tbr_rot_row`, `tbr_qr_out`, `tbr_irc_apply_row`, `tbr_irc_lane_half` and the shells of tbr_llr and tbr_rot have not been laid out again. Their modules are unchanged since the release, whose runs of them were timed without wires and at 2,713 ps, so they have no verdict that counts. Those runs took 56 to 238 minutes each, and `tbr_list` and the tbr_llr shell need 16 to 20 GB, so on this machine they run one or two at a time.
+- The linked timing of `make synth` is of commit 5a83d5d. The engine has changed since in two ways that keep every port the same in every cycle (proved by Yosys equivalence): its stop decision lets the first child's leaf test enter the load ready last, and `tbr_list` keeps a copy of its drop flag for every two list entries. The engine's own check (`make synth-unit`, commit abf5b9f, +322 ps) and `make synth-engine` and `make place-engine` (commit 1bb3539) have timed these changes, the linked large build has not.
+- The engine meets 368.64 MHz after placement with 4 ps to spare (`make place-engine`, estimated parasitics, ideal clock). Its worst path runs from the key of E1 through the leaf column insertion, so logic added there must be timed again.
+- `make pnr-link` times the engine and tbr_rot with models of their synthesis, because they are not laid out whole.
 - The parts of split units keep 40% of the period on every port, so their port budgets do not add up. The paths between the parts of a unit are timed only by `make synth`, before placement. The port shares also assume that the reset reaches the block from a synchronizer flop on the block's clock and crosses the top's buffer tree in at most 407 ps, which no run checks.
 - A held `ABORT` write has no fixed bound: it waits until the REs it would make current again are dropped, and those can wait behind the other carrier's REs as long as its sink stalls. The APB port serves no other access meanwhile.
 - The proofs of the RE record counts in tbr_cmd (`tbr_cmd_flight`) and of the held `ABORT` write assume that the path holds at most 353 records of one carrier and epoch and that a record enters with its carrier's epoch of that cycle or one of the two before. RTL assertions check both in simulation only.
-- `rtl/tbr_cmd.sv` (715 lines) and `rtl/tbr_srch.sv` (654 lines) are past the 600-line guide of the house style.
+- `rtl/tbr_cmd.sv` holds 613 lines of logic (715 with comments and blank lines), past the 600-line guide of the house style.
 - The whitening review found four cases that the RTL and the model still show, each a failing directed test in the known-issues list: the whitened error exceeds the whitening note's bound on a near-singular covariance at g = 1 (`test-irc-w2`, 164 LSB against 136), the pivot floor is compared with scaled-down pivots and can flag a positive pivot (`test-irc-w4`), the pivot cause can set after a finished abort of its carrier (`irc_abort_pivot`), and the bench's check of q is narrower than the bound (`test-irc-w6`). In every case the RTL matches the model bit for bit, and none is a data corruption or a hang: they concern the precision bound and the pivot cause. `doc/design_review.rst` gives the cases and the proposed fixes.
 - Mutant equivalence is proved with Yosys's `equiv_simple` and `equiv_induct` directly, not with eqy or mcy. eqy's SAT strategy with one partition per module proved M20 and M24. On M17 (tbr_srch) the out-of-memory killer ended both runs beside other jobs, the first at 10.6 GB and the second with eqy's default partitions, so eqy has not been tried there to its end.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_pivot bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.
@@ -174,7 +174,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The engine proofs are bounded (depth 20 in the small build and 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (depths 16 and 12) and the tbr_ing progress proof (depth 40, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
 - The SVA copies of the proofs run in Verilator in the small build only, so the large build's properties (the two-carrier abort cases of tbr_disp with tbr_egr among them) are checked by the proofs alone.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.
-- `.ci/run` took 39.3 minutes on 2 cores at release, against the aim of half an hour, and has not been timed on 2 cores since. This RTL's run took 28.5 minutes and 6,493 CPU seconds on 4 cores, which bounds a 2-core run from below at about 54 minutes.
+- `.ci/run` took 39.3 minutes on 2 cores at release, against the aim of half an hour, and has not been timed on 2 cores since. This RTL's run took 40.4 minutes and 9,100 CPU seconds on 4 cores beside layouts, which bounds a 2-core run from below at about 76 minutes, within the 120-minute limit but well past the aim.
 
 py3gpp 0.6.0 has no 1024-QAM and its soft demodulator covers only QPSK and
 16-QAM, so the single-layer LLR check uses py3gpp's constellation points with

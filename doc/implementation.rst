@@ -504,7 +504,7 @@ tbr_cmd   5,539     pass         fail, all cycles  pass, 736, 1,157    2.3
 tbr_ing   28,273    pass         fail, all cycles  pass, 736, 1,157    3.4
 tbr_rot             pass         fail, all cycles  pass, 736           18.2
 tbr_disp  13,766    pass         fail, all cycles  pass, 736, 1,157    2.9
-tbr_srch  95,049    pass         fail, all cycles  pass, 736
+tbr_srch  94,760    pass         fail, all cycles  pass, 736, 1,157    18
 tbr_llr   66,717    pass         fail, all cycles  pass, 736, 1,157    4.5
 tbr_egr   7,334     pass         fail, all cycles  pass, 736, 1,157    2.9
 tbr_irc   by parts
@@ -514,10 +514,10 @@ tbr_qr    by parts
 The rows of tbr_cmd, tbr_ing, tbr_disp, tbr_llr and tbr_egr are of the RTL
 at commit 7b76ece, which holds an ``ABORT`` write while its target epoch is
 in use. Their run time is that of ``make gate-smoke``, with its testbench
-build and both tests. The tbr_srch row is of commit abf5b9f, whose stop
-decision lets the first child's leaf test enter the load ready last. It ran
-``smoke`` only, and its time was not taken. At 7b76ece the engine's netlist
-had passed ``abort`` as well. The tbr_rot row is of the release RTL, whose
+build and both tests. The tbr_srch row is of commit 264e1aa, whose stop
+decision lets the first child's leaf test enter the load ready last and whose
+``tbr_list`` copies its drop flag, and its time includes the synthesis of the
+netlist and both reset checks. The tbr_rot row is of the release RTL, whose
 tbr_rot is unchanged. It ran ``smoke`` only, its time is that of the
 testbench build alone, and its cells were not counted. ``smoke`` takes 736
 cycles, as on the RTL. tbr_disp and tbr_egr add 3 macros each. The engine's

@@ -141,7 +141,7 @@ of this RTL is not complete, as the known issues say.
 | Engine worst slack after placement, slow corner, 2,712 ps | 0 ps or more | +0.004 ns, no failing endpoint, on commit 1bb3539 | `make place-engine` |
 | Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 13 of 18 run on this RTL, all pass. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +19.4 ps (`tbr_qr_pivot`, BC). `tbr_list`, `tbr_rot_row`, `tbr_qr_out`, `tbr_irc_apply_row`, `tbr_irc_lane_half` and the shells have not been laid out again (see the known issues) | `make pnr UNIT=<unit>`, each on its own |
 | Abort and epoch paths across units, small build, with routed models of tbr_cmd, tbr_egr, tbr_ing and tbr_disp and synthesized ones of the engines and tbr_rot | 0 ps or more on every link, each unit within its own shares | every link and unit passes at both corners on commit 264e1aa, smallest +681 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,162 ps | `make pnr-link` |
-| Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` and `abort` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_llr, tbr_egr and the netlists `tbr_irc` and `tbr_irc_apply` of commit 7b76ece pass, and so does tbr_srch of commit abf5b9f (`smoke` only), and each fails without reset. tbr_rot and the other ten netlists of tbr_irc and tbr_qr, whose modules are unchanged, passed on the release RTL (release) | `make gate-check`, `make gate-smoke` |
+| Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` and `abort` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_llr, tbr_egr and the netlists `tbr_irc` and `tbr_irc_apply` of commit 7b76ece and tbr_srch of commit 264e1aa pass, and each fails without reset. tbr_rot and the other ten netlists of tbr_irc and tbr_qr, whose modules are unchanged, passed on the release RTL (release) | `make gate-check`, `make gate-smoke` |
 | Linked large build, worst setup slack at the slow and fast corners, every link timed, shares of this RTL | 0 ps or more | +484 and +889 ps on commit 5a83d5d, the smallest link (engine load ready into the tbr_disp pool) | `make synth` |
 | Wall time of the whole-design synthesis and linked timing | well under two hours | 68 minutes on four cores (`taskset -c 0-3`) beside `.ci/run` and two layouts on the other four, 10,485 CPU seconds (release: 41 minutes, 5,589 CPU seconds) | `make synth` |
 | Proofs | | 31 pass, in `.ci/run` on commit 264e1aa: 21 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |

@@ -172,6 +172,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.
 - The QR bench's forward error bounds for R and G include the conditioning of the rows above, a widening made after seed 55 exceeded the previous bound while the backward error check passed.
 - The engine proofs are bounded (depth 20 in the small build and 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (depths 16 and 12) and the tbr_ing progress proof (depth 40, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
+- The assertions inside the RTL modules sit under `ifndef SYNTHESIS`, which the formal front end defines, so they are checked in Verilator only and never enter a proof (those of `tbr_list`, the drop flag copies among them, included).
 - The SVA copies of the proofs run in Verilator in the small build only, so the large build's properties (the two-carrier abort cases of tbr_disp with tbr_egr among them) are checked by the proofs alone.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.
 - `.ci/run` took 39.3 minutes on 2 cores at release, against the aim of half an hour, and has not been timed on 2 cores since. This RTL's run took 40.4 minutes and 9,100 CPU seconds on 4 cores beside layouts, which bounds a 2-core run from below at about 76 minutes, within the 120-minute limit but well past the aim.

@@ -106,7 +106,7 @@ The exceptions are these:
   hold after clock tree synthesis.
 - Hold is repaired with a margin of 30 ps (``HOLD_SLACK_MARGIN``), because the
   repair sees estimated parasitics and sign-off sees extracted ones. On the
-  thirteen layouts timed with their extracted parasitics (Layout) the smallest
+  fourteen layouts timed with their extracted parasitics (Layout) the smallest
   hold slack is 19.4 ps, at BC in ``tbr_qr_pivot``, which is 10.6 ps below
   the repair's target. The margin stays at 30 ps, so every layout keeps 19 ps
   of hold slack or more.
@@ -338,6 +338,7 @@ tbr_ing                    29,072  4,831   0       414.4     587.9     83.0     
 ``tbr_qr_scale``           36,422  2,890   0       715.3     1492.4    32.5     23.6     0         0    136 min   ead3267  pass
 ``tbr_qr_pivot``           24,880  1,273   6       38.0      874.8     67.5     19.4     0         0    82 min    ead3267  pass
 ``tbr_qr_cordic``          4,804   339     0       675.3     1179.3    60.8     26.9     0         0    14 min    ead3267  pass
+``tbr_irc_lane_half``      23,372  1,237   0       903.4     1256.3    87.2     31.2     0         0    58 min    ead3267  pass
 ``tbr_irc_buffer``         12,697  1,771   14      382.3     451.4     73.5     26.2     0         0    74 min    ead3267  pass
 ``tbr_irc_scale_root``     9,696   601     0       957.7     1278.8    90.7     31.1     0         0    37 min    ead3267  pass
 ``tbr_irc_scale_entry``    11,493  757     0       45.8      883.5     83.3     32.0     0         0    27 min    5a83d5d  pass
@@ -355,11 +356,13 @@ tbr_ing finished, which its run time includes. Detailed routing peaked at
 
 These units and parts have not been laid out with the parasitics read back
 and have no valid layout verdict: ``tbr_list``, ``tbr_rot_row``,
-``tbr_qr_out``, ``tbr_irc_apply_row`` and ``tbr_irc_lane_half``. Their modules are unchanged since the release, whose
-runs timed every route without wires and at 2,713 ps and took 56 to 238
-minutes each (``tbr_list`` 16.3 GB). Against those runs the parts laid out
-again lost 43 to 173 ps of setup slack at WC (``tbr_qr_pivot`` the most), and
-every hold slack above is 19 ps or more with the 30 ps repair margin.
+``tbr_qr_out`` and ``tbr_irc_apply_row``. The run of ``tbr_qr_out`` was
+ended in its detailed routing, unfinished. Their modules are unchanged since
+the release, whose runs timed every route without wires and at 2,713 ps and
+took 56 to 238 minutes each (``tbr_list`` 16.3 GB). Against those runs the
+parts laid out again lost 43 to 307 ps of setup slack at WC (``tbr_qr_scale``
+the most, which keeps 715 ps), and every hold slack above is 19 ps or more
+with the 30 ps repair margin.
 
 ``tbr_qr_out`` keeps its side value registered inside the part, because
 without that register it missed setup by 194.8 ps after global routing.
@@ -596,8 +599,8 @@ Not run
 - ``make pnr`` without ``UNIT``, and ``make pnr-parts``, as one target. Each
   unit and part was laid out with its own ``make pnr UNIT=<unit>``.
 - ``make pnr UNIT=<unit>`` with the extracted parasitics read back on
-  ``tbr_list``, ``tbr_rot_row``, ``tbr_qr_out``, ``tbr_irc_apply_row`` and
-  ``tbr_irc_lane_half`` (Layout).
+  ``tbr_list``, ``tbr_rot_row``, ``tbr_qr_out`` and ``tbr_irc_apply_row``
+  (Layout).
 - ``make pnr-shell`` on this RTL. The tbr_llr shell ran on the release RTL
   only, and the shells of tbr_rot and tbr_srch have never run.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as

@@ -139,7 +139,7 @@ of this RTL is not complete, as the known issues say.
 | tbr_qr size and slack, slow and fast corners, shares of this RTL | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,068 and +1,216 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
 | Engine worst slack before placement, slow corner, 2,712 ps | 0 ps or more | +0.68 ns, no failing endpoint, on commit 1bb3539 | `make synth-engine` |
 | Engine worst slack after placement, slow corner, 2,712 ps | 0 ps or more | +0.004 ns, no failing endpoint, on commit 1bb3539 | `make place-engine` |
-| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 13 of 18 run on this RTL, all pass. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +19.4 ps (`tbr_qr_pivot`, BC). `tbr_list`, `tbr_rot_row`, `tbr_qr_out`, `tbr_irc_apply_row`, `tbr_irc_lane_half` and the shells have not been laid out again (see the known issues) | `make pnr UNIT=<unit>`, each on its own |
+| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 14 of 18 run on this RTL, all pass. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +19.4 ps (`tbr_qr_pivot`, BC). `tbr_list`, `tbr_rot_row`, `tbr_qr_out` (ended unfinished in detailed routing), `tbr_irc_apply_row` and the shells have not been laid out again (see the known issues) | `make pnr UNIT=<unit>`, each on its own |
 | Abort and epoch paths across units, small build, with routed models of tbr_cmd, tbr_egr, tbr_ing and tbr_disp and synthesized ones of the engines and tbr_rot | 0 ps or more on every link, each unit within its own shares | every link and unit passes at both corners on commit 264e1aa, smallest +681 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,162 ps | `make pnr-link` |
 | Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` and `abort` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_llr, tbr_egr and the netlists `tbr_irc` and `tbr_irc_apply` of commit 7b76ece and tbr_srch of commit 264e1aa pass, and each fails without reset. tbr_rot and the other ten netlists of tbr_irc and tbr_qr, whose modules are unchanged, passed on the release RTL (release) | `make gate-check`, `make gate-smoke` |
 | Linked large build, worst setup slack at the slow and fast corners, every link timed, shares of this RTL | 0 ps or more | +484 and +889 ps on commit 5a83d5d, the smallest link (engine load ready into the tbr_disp pool) | `make synth` |
@@ -157,7 +157,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, before placement (worst register-to-register slack of each unit at the slow corner in `doc/implementation.rst`, Synthesis). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
 - tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run).
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
-- The layouts of this RTL are not complete. With the extracted parasitics read back and the new port shares, tbr_cmd, tbr_egr, tbr_disp, tbr_ing and nine parts pass (`doc/implementation.rst`, Layout). `tbr_list`, `tbr_rot_row`, `tbr_qr_out`, `tbr_irc_apply_row`, `tbr_irc_lane_half` and the shells of tbr_llr and tbr_rot have not been laid out again. Their modules are unchanged since the release, whose runs of them were timed without wires and at 2,713 ps, so they have no verdict that counts. Those runs took 56 to 238 minutes each, and `tbr_list` and the tbr_llr shell need 16 to 20 GB, so on this machine they run one or two at a time.
+- The layouts of this RTL are not complete. With the extracted parasitics read back and the new port shares, tbr_cmd, tbr_egr, tbr_disp, tbr_ing and ten parts pass (`doc/implementation.rst`, Layout). `tbr_list`, `tbr_rot_row`, `tbr_qr_out` (ended unfinished in detailed routing), `tbr_irc_apply_row` and the shells of tbr_llr and tbr_rot have not been laid out again. Their modules are unchanged since the release, whose runs of them were timed without wires and at 2,713 ps, so they have no verdict that counts. Those runs took 56 to 238 minutes each, and `tbr_list` and the tbr_llr shell need 16 to 20 GB, so on this machine they run one or two at a time.
 - The linked timing of `make synth` is of commit 5a83d5d. The engine has changed since in two ways that keep every port the same in every cycle (proved by Yosys equivalence): its stop decision lets the first child's leaf test enter the load ready last, and `tbr_list` keeps a copy of its drop flag for every two list entries. The engine's own check (`make synth-unit`, commit abf5b9f, +322 ps) and `make synth-engine` and `make place-engine` (commit 1bb3539) have timed these changes, the linked large build has not.
 - The engine meets 368.64 MHz after placement with 4 ps to spare (`make place-engine`, estimated parasitics, ideal clock). Its worst path runs from the key of E1 through the leaf column insertion, so logic added there must be timed again.
 - `make pnr-link` times the engine and tbr_rot with models of their synthesis, because they are not laid out whole.

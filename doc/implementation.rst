@@ -156,13 +156,12 @@ tbr_llr   294,178    19,758  0       207.4     526.3     37.8     -6.8     1005.
 tbr_egr   24,697     3,450   12      372.6     459.6     0.0      -6.4     1344.0    pass
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 
-The engine of commit 5a83d5d had 31.5 ps from its stage-4 error register to
-``o_load_ready``, which has 55% of the period. The tbr_llr check took 159
-minutes, most of it in the timing of its 294,178 cells. The drop flag copies
-of ``tbr_list`` (commit 1bb3539) have been timed by ``make synth-engine`` and
-``make place-engine`` only (search engine note, Timing). The 48 macros of tbr_qr are 26
-for the reorder RAMs, 6 for the tag delay lines, 2 for the sideband and 14
-for the output buffer, and its CORDIC data path holds 80% of its cells.
+The tbr_llr check took 159 minutes, most of it in the timing of its 294,178
+cells. The drop flag copies of ``tbr_list`` (commit 1bb3539) have been timed
+by ``make synth-engine`` and ``make place-engine`` only (search engine note,
+Timing). The 48 macros of tbr_qr are 26 for the reorder RAMs, 6 for the tag
+delay lines, 2 for the sideband and 14 for the output buffer, and its CORDIC
+data path holds 80% of its cells.
 
 Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -321,9 +320,9 @@ Measured with ``make pnr UNIT=<unit>`` (small build, unit ports on the
 shares above, parts on 40%, timed with the extracted parasitics read back,
 slack in ps). Each layout read the text of its modules as it stands in the
 commit of the last column, which is also their text now, except that tbr_cmd
-has since gained assertions, which synthesis does not read. Commit 5a83d5d
-differs from ead3267 in the package function ``epoch_bit`` alone, written as
-a shift in ead3267 with the same logic (Gate-level simulation):
+has since gained assertions, which synthesis does not read. The RTL of commit
+5a83d5d differs from ead3267 only in the package function ``epoch_bit``,
+written as a shift in ead3267 with the same logic (Gate-level simulation):
 
 =========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  =======  ======
 Unit or part               Cells   Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Commit   Result
@@ -464,9 +463,7 @@ tbr_rot to tbr_disp          1827.4    2014.8    349.5    314.8
 
 Every link and every unit passes, and the linked top has +436.1 and +677.8
 ps of setup slack. The small engine keeps 259.4 ps within its own share at
-``o_load_ready``. tbr_cmd and tbr_egr were laid out on commit 5a83d5d, whose
-text of both differs from this commit only in the assertions of tbr_cmd and
-the package line of ``epoch_bit``.
+``o_load_ready``.
 
 Gate-level simulation
 ---------------------

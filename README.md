@@ -154,12 +154,11 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 
 ## Known issues
 
-- tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, before placement (worst register-to-register slack of each unit at the slow corner in `doc/implementation.rst`, Synthesis). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
+- tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare on a path through the leaf column insertion of stage 1), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, before placement (worst register-to-register slack of each unit at the slow corner in `doc/implementation.rst`, Synthesis). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
 - tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run).
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The layouts of this RTL are not complete. With the extracted parasitics read back and the new port shares, tbr_cmd, tbr_egr, tbr_disp, tbr_ing and ten parts pass (`doc/implementation.rst`, Layout). `tbr_list`, `tbr_rot_row`, `tbr_qr_out` (ended unfinished in detailed routing), `tbr_irc_apply_row` and the shells of tbr_llr and tbr_rot have not been laid out again. Their modules are unchanged since the release, whose runs of them were timed without wires and at 2,713 ps, so they have no verdict that counts. Those runs took 56 to 238 minutes each, and `tbr_list` and the tbr_llr shell need 16 to 20 GB, so on this machine they run one or two at a time.
 - The linked timing of `make synth` is of commit 5a83d5d. The engine has changed since in two ways that keep every port the same in every cycle (proved by Yosys equivalence): its stop decision lets the first child's leaf test enter the load ready last, and `tbr_list` keeps a copy of its drop flag for every two list entries. The engine's own check (`make synth-unit`, commit abf5b9f, +322 ps) and `make synth-engine` and `make place-engine` (commit 1bb3539) have timed these changes, the linked large build has not.
-- The engine meets 368.64 MHz after placement with 4 ps to spare (`make place-engine`, estimated parasitics, ideal clock). Its worst path runs from the key of E1 through the leaf column insertion, so logic added there must be timed again.
 - `make pnr-link` times the engine and tbr_rot with models of their synthesis, because they are not laid out whole.
 - The parts of split units keep 40% of the period on every port, so their port budgets do not add up. The paths between the parts of a unit are timed only by `make synth`, before placement. The port shares also assume that the reset reaches the block from a synchronizer flop on the block's clock and crosses the top's buffer tree in at most 407 ps, which no run checks.
 - A held `ABORT` write has no fixed bound: it waits until the REs it would make current again are dropped, and those can wait behind the other carrier's REs as long as its sink stalls. The APB port serves no other access meanwhile.

@@ -52,7 +52,6 @@ package tbr_pkg;
   localparam int LIST_W = 5;
   localparam int CAP_W = 7;
   localparam int SHIFT_W = 3;
-  localparam int EPOCH_W = 3;
   localparam int SLOT_W = $clog2(REORDER_DEPTH);
   localparam int GROUP_ID_W = 4;
   localparam int EXP_W = 4;
@@ -72,7 +71,6 @@ package tbr_pkg;
   localparam int LLR_CNT_W = $clog2(LLR_BYTES + 1);
   localparam int ENGINE_W = $clog2(NUM_ENGINES);
   localparam int CAR_IDX_W = 1;  // carrier index as carried in records and TID
-  localparam int EPOCHS = 2 ** EPOCH_W;
 
   // STREAMS AND APB
   localparam int AXIS_W = 256;
@@ -133,26 +131,10 @@ package tbr_pkg;
     logic [SHIFT_W-1:0]  llr_shift;
   } desc_t;
 
-  // Abort epochs still carried by records of each carrier
-  typedef logic [NUM_CARRIERS-1:0][EPOCHS-1:0] epoch_set_t;
-
-  function automatic epoch_set_t epoch_bit(logic [CAR_IDX_W-1:0] carrier,
-                                           logic [EPOCH_W-1:0] epoch);
-    epoch_set_t set;
-    set = '0;
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (carrier == CAR_IDX_W'(c)) begin
-        set[c] = EPOCHS'(1) << epoch;
-      end
-    end
-    return set;
-  endfunction
-
   // Job sideband carried by every group and RE record
   typedef struct packed {
     logic [CAR_IDX_W-1:0] carrier;
     logic                 job;
-    logic [EPOCH_W-1:0]   epoch;
     desc_t                desc;
   } job_t;
 
@@ -219,7 +201,7 @@ package tbr_pkg;
   // Tag of a dispatched RE, carried through the engines, tbr_llr and tbr_egr
   typedef struct packed {
     logic [CAR_IDX_W-1:0]                   carrier;
-    logic [EPOCH_W-1:0]                     epoch;
+    logic                                   stale;      // an abort of its carrier has come since the RE left tbr_disp's queue
     logic [SLOT_W-1:0]                      slot;
     logic [SYMBOL_W-1:0]                    symbol;
     logic [SC_W-1:0]                        sc;

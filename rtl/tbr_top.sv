@@ -39,7 +39,6 @@ module tbr_top
   // CONTROL
   desc_view_t [NUM_CARRIERS-1:0]              desc_view;
   logic       [NUM_CARRIERS-1:0]              desc_pop;
-  logic       [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
   logic       [NUM_CARRIERS-1:0]              abort;
   logic       [NUM_CARRIERS-1:0]              ing_abort_done;
   logic       [NUM_CARRIERS-1:0]              egr_abort_done;
@@ -48,14 +47,11 @@ module tbr_top
   logic       [NUM_CARRIERS-1:0]              pivot_flag;
   events_t    [NUM_CARRIERS-1:0]              events;
 
-  // EPOCHS IN USE
+  // RE RECORDS BETWEEN THE PARSER AND TBR_DISP
   logic       [             1:0]              rec_count;
   logic       [   CAR_IDX_W-1:0]              rec_carrier;
-  logic       [     EPOCH_W-1:0]              rec_epoch;
-  epoch_set_t                                 disp_held;
-  epoch_set_t [ NUM_ENGINES-1:0]              srch_held;
-  epoch_set_t                                 llr_held;
   logic                                       lat_take;
+  logic       [NUM_CARRIERS-1:0]              lat_drop;
 
   // FRONT END
   logic                                       ing_grp_valid;
@@ -111,19 +107,14 @@ module tbr_top
       .o_pslverr          (o_pslverr),
       .o_desc_view        (desc_view),
       .i_desc_pop         (desc_pop),
-      .o_epoch            (epoch),
       .o_abort            (abort),
       .i_ing_abort_done   (ing_abort_done),
       .i_egr_abort_done   (egr_abort_done),
       .i_rec_count        (rec_count),
       .i_rec_carrier      (rec_carrier),
-      .i_rec_epoch        (rec_epoch),
       .i_lat_take         (lat_take),
       .i_lat_carrier      (lat.job.carrier),
-      .i_lat_epoch        (lat.job.epoch),
-      .i_disp_held        (disp_held),
-      .i_srch_held        (srch_held),
-      .i_llr_held         (llr_held),
+      .o_lat_drop         (lat_drop),
       .i_framing_inc      (framing_inc),
       .i_block_framing_inc(block_framing_inc),
       .i_pivot_flag       (pivot_flag),
@@ -141,7 +132,6 @@ module tbr_top
       .i_s_tuser          (i_s_tuser),
       .i_desc_view        (desc_view),
       .o_desc_pop         (desc_pop),
-      .i_epoch            (epoch),
       .i_abort            (abort),
       .o_abort_done       (ing_abort_done),
       .o_framing_inc      (framing_inc),
@@ -153,8 +143,7 @@ module tbr_top
       .i_re_ready         (ing_re_ready),
       .o_re               (ing_re),
       .o_rec_count        (rec_count),
-      .o_rec_carrier      (rec_carrier),
-      .o_rec_epoch        (rec_epoch)
+      .o_rec_carrier      (rec_carrier)
   );
 
   tbr_irc u_irc (
@@ -206,7 +195,8 @@ module tbr_top
       .i_lat_valid   (lat_valid),
       .o_lat_ready   (lat_ready),
       .i_lat         (lat),
-      .i_epoch       (epoch),
+      .i_lat_drop    (lat_drop),
+      .i_abort       (abort),
       .o_search      (search),
       .o_load_valid  (load_valid),
       .i_load_ready  (load_ready),
@@ -215,8 +205,7 @@ module tbr_top
       .o_bypass      (bypass),
       .i_refund_valid(refund_valid),
       .i_refund      (refund),
-      .i_slot_free   (slot_free),
-      .o_held_epochs (disp_held)
+      .i_slot_free   (slot_free)
   );
 
   // SEARCH ENGINES
@@ -224,21 +213,20 @@ module tbr_top
     tbr_srch u_srch (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_epoch       (epoch),
+        .i_abort       (abort),
         .i_load_valid  (load_valid[engine]),
         .o_load_ready  (load_ready[engine]),
         .i_search      (search),
         .o_result_valid(result_valid[engine]),
         .i_result_ready(result_ready[engine]),
-        .o_result      (result[engine]),
-        .o_held_epochs (srch_held[engine])
+        .o_result      (result[engine])
     );
   end
 
   tbr_llr u_llr (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_epoch       (epoch),
+      .i_abort       (abort),
       .i_result_valid(result_valid),
       .o_result_ready(result_ready),
       .i_result      (result),
@@ -249,8 +237,7 @@ module tbr_top
       .o_refund      (refund),
       .o_llr_valid   (llr_valid),
       .i_llr_ready   (llr_ready),
-      .o_llr         (llr),
-      .o_held_epochs (llr_held)
+      .o_llr         (llr)
   );
 
   tbr_egr u_egr (
@@ -259,7 +246,6 @@ module tbr_top
       .i_llr_valid (llr_valid),
       .o_llr_ready (llr_ready),
       .i_llr       (llr),
-      .i_epoch     (epoch),
       .i_abort     (abort),
       .o_abort_done(egr_abort_done),
       .o_slot_free (slot_free),

@@ -157,7 +157,6 @@ void tbr_cmd_abort(tbr_model *m, int c)
 {
   tbr_lane *lane = &m->lane[c];
 
-  lane->epoch = (lane->epoch + 1) % TBR_EPOCH_MOD;
   lane->re_count = 0;
   m->queue_count[c] = 0;
   tbr_ing_abort(m, c);

@@ -66,7 +66,6 @@ static tbr_job new_job(tbr_model *m, int carrier, const tbr_desc *d)
 
   job.carrier = carrier;
   job.job = lane->job_index;
-  job.epoch = lane->epoch;
   job.desc = *d;
   lane->job_index ^= 1;
   return job;

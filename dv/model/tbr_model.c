@@ -104,7 +104,6 @@ static void make_tag(const tbr_model *m, const tbr_re *re, tbr_tag *tag)
 
   memset(tag, 0, sizeof(*tag));
   tag->carrier = re->job.carrier;
-  tag->epoch = re->job.epoch;
   tag->slot = (int)(lane->re_count % TBR_REORDER_DEPTH);
   tag->symbol = d->symbol;
   tag->sc = re->pos.sc;

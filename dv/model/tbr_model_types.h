@@ -40,7 +40,6 @@ typedef struct {
 typedef struct {
   int carrier;
   int job;
-  int epoch;
   tbr_desc desc;
 } tbr_job;
 
@@ -67,7 +66,7 @@ typedef struct {
 
 /* TAG of a dispatched RE */
 typedef struct {
-  int carrier, epoch, slot, symbol, sc, last, grp_first, erased, sat;
+  int carrier, stale, slot, symbol, sc, last, grp_first, erased, sat;
   int rank[TBR_MAX_LAYERS_ANY];
   int perm[TBR_MAX_LAYERS_ANY];
   int layers, qam, list, llr_shift;

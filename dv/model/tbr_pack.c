@@ -125,7 +125,6 @@ static void w_job(cursor *t, tbr_job *j)
 {
   f_int(t, 1, 0, &j->carrier);
   f_int(t, 1, 0, &j->job);
-  f_int(t, 3, 0, &j->epoch);
   w_desc(t, &j->desc);
 }
 
@@ -219,7 +218,7 @@ static void w_lat(const tbr_build *b, cursor *t, tbr_lat_re *v)
 static void w_tag(const tbr_build *b, cursor *t, tbr_tag *g)
 {
   f_int(t, 1, 0, &g->carrier);
-  f_int(t, 3, 0, &g->epoch);
+  f_int(t, 1, 0, &g->stale);
   f_int(t, 7, 0, &g->slot);
   f_int(t, 4, 0, &g->symbol);
   f_int(t, 12, 0, &g->sc);

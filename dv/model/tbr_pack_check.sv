@@ -216,7 +216,7 @@ module tbr_pack_check;
     for (int trial = 0; trial < TRIALS; trial++) begin
       tbr_pack_make_grp(SMALL, grp);
       tbr_pack_probe(0, longint'(grp.job.carrier));
-      tbr_pack_probe(1, longint'(grp.job.epoch));
+      tbr_pack_probe(1, longint'(grp.job.job));
       tbr_pack_probe(2, longint'(grp.job.desc.cap));
       tbr_pack_probe(3, longint'(grp.job.desc.llr_shift));
       tbr_pack_probe(4, longint'(grp.group_id));

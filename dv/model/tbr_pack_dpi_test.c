@@ -65,7 +65,7 @@ static int64_t expected(int field, int *width)
   int idx = small_build ? 1 : 2;
   switch (field) {
   case 0: *width = 1; return grp.job.carrier;
-  case 1: *width = 3; return grp.job.epoch;
+  case 1: *width = 1; return grp.job.job;
   case 2: *width = 7; return grp.job.desc.cap;
   case 3: *width = 3; return grp.job.desc.llr_shift;
   case 4: *width = 4; return grp.group_id;

@@ -11,7 +11,6 @@
 
 #define TBR_CARRIERS_ANY 2
 #define TBR_DESC_DEPTH 8
-#define TBR_EPOCH_MOD 8
 #define TBR_BEAT_BYTES 32
 #define TBR_MAX_SC 3276
 #define TBR_MAX_GROUP 16
@@ -78,7 +77,6 @@ typedef struct {
   tbr_pool pool;
   uint32_t re_count;          /* running count, reorder slot modulo 128 */
   int job_index;
-  int epoch;
   tbr_irc_state irc;
   tbr_qr_rec qr;              /* decomposition of the current group */
   tbr_egress egr;

@@ -13,7 +13,7 @@ Units
 
 ::
 
-  APB4 -> tbr_cmd --- descriptor queues, epochs, abort ------------+
+  APB4 -> tbr_cmd --- descriptor queues, abort, drop counts -------+
                                                                    v
   in -> tbr_ing -> tbr_irc -> tbr_qr -> tbr_rot -> tbr_disp -> tbr_srch x E -> tbr_llr -> tbr_egr -> out
                      |  REs ------------->^           |        (tbr_list inside)  ^
@@ -24,7 +24,7 @@ Units
 Unit       Job                                                       Rate
 =========  ========================================================  ===============
 tbr_cmd    APB4 registers, descriptor checks and queues, counters,   one push per
-           interrupt, abort epochs                                   access
+           interrupt, abort, records in flight                       access
 tbr_ing    Packet parsing against the descriptor, block exponent,    1 beat/cycle
            saturation flags, erasure of missing REs
 tbr_irc    irc=1: Cholesky of the noise covariance and whitening of  1 group per 8
@@ -81,14 +81,32 @@ least one RE that uses it, and a unit that pairs REs with groups moves to the
 next group exactly at an RE with ``grp_first`` set. Erased REs use no group.
 
 Each record carries its job's sideband (``job_t``): carrier, a one-bit job
-index, the carrier's abort epoch when the job started and the job's
-descriptor. A record whose epoch differs from the carrier's current epoch is
-stale. tbr_disp, the engines, tbr_llr and tbr_egr discard stale records where
-they meet them, so the front end needs no flush on an abort.
-The epoch is 3 bits, and tbr_cmd holds an abort whose new epoch is still
-carried by a record of the carrier, so a stale record never matches again.
-The front end, tbr_disp, the engines and tbr_llr report the epochs they hold
-for this.
+index and the job's descriptor.
+
+Stale records
+-------------
+
+An abort of carrier c takes effect in the cycle t its ``ABORT`` write
+completes, when tbr_cmd pulses ``o_abort[c]`` from a register. Every record of
+carrier c that exists at the end of cycle t is stale from cycle t+1 on, and a
+stale record never produces an output beat, a pool refund or a slot free.
+The front end is not flushed. Stale records are found in two ways.
+
+* Between the parser's RE buffer and the input of tbr_disp the records of one
+  carrier stay in order. tbr_cmd counts them per carrier as they enter the RE
+  buffer and as tbr_disp takes them. At the abort pulse it copies the count,
+  including the records entering and leaving in cycle t, into a drop count,
+  and tbr_disp drops the carrier's records while that count is not zero
+  (``o_lat_drop``). tbr_ing never stages a record of a job that an abort has
+  ended, so every record behind the dropped ones is current.
+* From tbr_disp's queue on, every register that holds an RE tag keeps a stale
+  flag (``re_tag_t.stale``). It is set when ``o_abort`` of the tag's carrier
+  pulses, and a tag written in the cycle of the pulse is written stale. A tag
+  passed to the next unit carries its flag. tbr_disp's queues, pool and load
+  stage and tbr_egr's reorder buffer are emptied at the abort instead.
+
+Neither way depends on how many aborts a record waits through, so a carrier
+can be aborted as often as firmware writes ``ABORT``.
 
 Number formats
 --------------

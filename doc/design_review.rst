@@ -341,13 +341,15 @@ layout. The fix of each has a test or a check that failed before it.
        the old REs carry, so one of them leaves in place of the new job's
        first beat (cycle 318 in the small build, 475 in the large).
      - high
-     - An ``ABORT`` write is held with ``PREADY`` low while a record of its
-       carrier still carries the epoch that the write moves to (interface
-       note, Held abort writes). tbr_cmd counts the RE records between the
-       parser and tbr_disp per epoch, and tbr_disp, the engines and tbr_llr
-       report the epochs they hold.
-     - Top-level tests ``abort_repeat`` with 7, 8, 9 and 16 writes,
-       ``abort_storm`` and the ``abort_held`` tests, both builds
+     - The epochs are gone. Records are made stale at the abort itself: the
+       ones between the parser and tbr_disp by a drop count per carrier that
+       tbr_cmd copies from its count of records in flight, and every later
+       register by a stale flag in the RE tag that the abort pulse sets
+       (design note, Stale records). No ``ABORT`` write waits.
+     - Top-level tests ``abort_repeat`` with 7, 8, 9 and 16 writes and
+       ``abort_storm``, both builds, ``abort_other_push`` (large), the
+       no-wait check of every APB access in every test, and the drop-count
+       proof of ``tbr_cmd_flight``
    * - E2
      - The route-stage timing extracted the parasitics but did not read
        them back, so every layout verdict was timed without wires.
@@ -371,15 +373,3 @@ layout. The fix of each has a test or a check that failed before it.
      - low
      - 2,712 ps in every constraint and engine script.
      - ``syn/constraint.sdc``, ``syn/engine``
-   * - E5
-     - The held-write rule of the interface note holds a write while an RE
-       of its window is inside the block, and an RE leaves only when its
-       beat is accepted. With the sink stopped on a presented beat of the
-       first job, the eighth ``ABORT`` write completes at once, so the note
-       and the RTL disagreed.
-     - low
-     - The note now says that a presented beat holds no write. That beat
-       keeps no epoch in tbr_egr and leaves as it is, so it cannot be taken
-       as current, and holding the APB port for the whole stall would gain
-       nothing.
-     - ``abort_held_sink``, both builds

@@ -55,11 +55,10 @@ write to a read-only register is ignored without an error. A byte whose
 clear has no effect at all. It does not push, clear a counter or abort. Any
 access to an address not listed, including the carrier 1 blocks in the small
 build, completes with ``PSLVERR`` high, returns zero and changes nothing.
-Every access completes in its first access-phase cycle except two kinds of
-write. A write to ``PUSH`` with a ``PSTRB`` bit set may hold ``PREADY`` low
-for up to 16 cycles while the descriptor is checked. The front-end note gives
-the wait of this design, which is shorter. A write to ``ABORT`` that aborts a
-carrier can hold ``PREADY`` low for longer, as given under Abort.
+Every access completes in its first access-phase cycle except a write to
+``PUSH`` with a ``PSTRB`` bit set, which may hold ``PREADY`` low for up to 16
+cycles while the descriptor is checked. The front-end note gives the wait of
+this design, which is shorter.
 
 A write that completes in cycle N, and an event counted in cycle N, change
 the registers and what the rest of the block sees from cycle N+1. A read that
@@ -462,43 +461,15 @@ input parser has given up the carrier's packet (its remaining beats are then
 dropped as they arrive) and the output flush is finished, and then cause 6 of
 the carrier sets. Descriptors pushed after the abort write are kept and used
 normally. Writing ``ABORT`` while the abort of the same carrier is still in
-progress aborts again.
-
-Held abort writes
-~~~~~~~~~~~~~~~~~
-
-Inside the block every RE carries the number of aborts of its carrier,
-modulo 8, counted when its header was accepted. We number the ``ABORT``
-writes that abort carrier c since reset 1, 2, 3 and so on. Write n is held
-with ``PREADY`` low while an RE of carrier c is still inside the block whose
-header was accepted after write n - 8 completed (after reset for n = 8) and
-before write n - 7 completed. Such an RE would otherwise count as current
-again. The write completes at the latest in the third cycle after the last
-such RE is dropped. A beat already presented on the output stream does not
-hold a write, because it leaves as it is whatever the count (Abort, above). A write that names both carriers is held until neither
-has such an RE, and then completes for both in one cycle. Writes 1 to 7
-after reset are never held.
-
-An RE of an aborted job is dropped by the first unit that checks it: dispatch
-for an RE still in the front end, the search engine or the LLR stage for an
-RE being searched, and the output reorder buffer for an RE whose LLRs are
-ready. The wait is therefore short while the block moves, but it has no fixed
-bound. REs of both carriers pass the front end in arrival order, so a held RE
-of carrier c can wait behind REs of the other carrier, and those wait for
-their own reorder slots. While the sink holds ``TREADY`` low, the write can be held
-as long as the sink stalls. A testbench must accept any wait of a held
-write. The write takes effect in its completing cycle like any other
-``ABORT`` write.
+progress aborts again. A carrier can be aborted as often and as fast as the
+APB port allows, and every such write completes in its first access-phase
+cycle.
 
 Ordering and collisions
 -----------------------
 
-* An abort takes effect in the cycle its ``ABORT`` write completes, also
-  when the write was held. A push takes effect in the cycle after its
-  ``PUSH`` write completes.
-* Headers, beats and output of either carrier continue while an ``ABORT``
-  write is held. A header of carrier c accepted during the wait belongs to
-  the epoch before the write, so its packet is aborted by the write.
+* An abort takes effect in the cycle its ``ABORT`` write completes. A push
+  takes effect in the cycle after its ``PUSH`` write completes.
 * A push and a header beat of the same carrier in the same cycle: the header
   sees the queue without the new entry, and the push sees the queue with the
   entry the header claims.
@@ -526,9 +497,8 @@ There is one clock domain, so a reset always resets the whole block. From
 the first rising clock edge with ``i_rst_n`` low until ``i_rst_n`` rises,
 ``o_s_tready``, ``o_pready``, ``o_m_tvalid`` and ``o_irq`` are low, and no
 transfer is accepted on any port. Reset clears every register
-to the value given in the register map, empties both descriptor queues, sets
-both abort epochs to zero and discards every job, RE and output beat in
-flight. No abort beat is sent for an output packet cut by reset.
+to the value given in the register map, empties both descriptor queues and
+discards every job, RE and output beat in flight. No abort beat is sent for an output packet cut by reset.
 
 The block accepts traffic in the first cycle after ``i_rst_n`` rises. An APB
 access that starts in that cycle completes normally, and ``o_s_tready`` is

@@ -24,8 +24,8 @@ set port_shares {
     o_pready     0.30  "APB response, read in the access cycle"
     o_pslverr    0.30  "APB response, read in the access cycle"
     i_desc_pop   0.30  "pop from ingress registers, reaches the read data"
-    o_abort      0.75  "register output to two units"
-    o_epoch      0.75  "register output to five units"
+    o_abort      0.75  "register output to five units"
+    o_lat_drop   0.75  "register output to tbr_disp"
     i_events     0.60  "formed from the sink ready in tbr_egr"
     i_lat_take   0.60  "formed from the lattice ready of tbr_disp"
   }
@@ -33,7 +33,6 @@ set port_shares {
     i_rst_n      0.25  "after the top's reset tree"
     o_desc_pop   0.70  "reaches the APB read data in tbr_cmd"
     i_abort      0.25  "register output of tbr_cmd"
-    i_epoch      0.25  "register output of tbr_cmd"
   }
   tbr_irc {
     i_rst_n      0.25  "after the top's reset tree"
@@ -48,29 +47,28 @@ set port_shares {
   }
   tbr_disp {
     i_rst_n      0.25  "after the top's reset tree"
-    i_epoch      0.25  "register output of tbr_cmd"
+    i_abort      0.25  "register output of tbr_cmd"
+    i_lat_drop   0.25  "register output of tbr_cmd"
     i_lat        0.30  "FIFO output of tbr_rot"
     o_lat_ready  0.40  "stale and full checks of the lattice record"
-    o_search     0.40  "carrier select follows the epoch compare"
     i_load_ready 0.55  "engine ready after its stage-4 retire decision"
     o_load_valid 0.25  "engine pick from the load ready"
     i_bypass_ready 0.30  "arbiter grant of tbr_llr"
   }
   tbr_srch {
     i_rst_n      0.25  "after the top's reset tree"
-    i_epoch      0.25  "register output of tbr_cmd"
-    o_load_ready 0.45  "passes through the engine pick of tbr_disp, leaves 30% to the epoch"
+    i_abort      0.25  "register output of tbr_cmd"
+    o_load_ready 0.45  "passes through the engine pick of tbr_disp"
     i_load_valid 0.75  "engine pick of tbr_disp"
     i_search     0.60  "carrier select of tbr_disp"
   }
   tbr_llr {
     i_rst_n      0.25  "after the top's reset tree"
-    i_epoch      0.25  "register output of tbr_cmd"
+    i_abort      0.25  "register output of tbr_cmd"
     o_bypass_ready 0.70  "reaches the engine pick of tbr_disp"
   }
   tbr_egr {
     i_rst_n      0.25  "after the top's reset tree"
-    i_epoch      0.25  "register output of tbr_cmd"
     i_abort      0.25  "register output of tbr_cmd"
     i_m_tready   0.40  "sink ready, also gates the event counts"
     o_events     0.40  "counted by tbr_cmd in the same cycle"
@@ -102,13 +100,11 @@ set through_paths {
     i_rst_n             {o_qr_ready o_re_ready}
   }
   tbr_disp {
-    {i_epoch i_lat}     o_lat_ready
-    i_epoch             {o_search o_load_valid}
+    {i_lat_drop i_lat}  o_lat_ready
     {i_load_ready i_bypass_ready} o_load_valid
     i_rst_n             o_lat_ready
   }
   tbr_srch {
-    i_epoch             o_load_ready
     i_rst_n             {o_load_ready o_result_valid}
   }
   tbr_llr {

@@ -188,10 +188,10 @@ PART_ARGS_tbr_qr_pivot := SYNTH_SLANG_ARGS="-G STEP=0"
 PART_ARGS_tbr_qr_cordic := SYNTH_SLANG_ARGS="-G ROWS=6 -G LEVEL=3 -G ITER=1 -G IN_W=28 -G OUT_W=28"
 # Row 3 has the most products of the whitening rows
 PART_ARGS_tbr_irc_apply_row := SYNTH_SLANG_ARGS="-G ROW=3"
-# The group store (u_store) is the wider buffer, 868 bits by 32 in the small build
+# The group store (u_store) is the wider buffer, 865 bits by 32 in the small build
 # Its 14 macros leave short rows between them, where CTS could not place a
 # dummy clock load at 40% utilization
-PART_ARGS_tbr_irc_buffer := SYNTH_SLANG_ARGS="-G WIDTH=868 -G DEPTH=32" CORE_UTILIZATION=25
+PART_ARGS_tbr_irc_buffer := SYNTH_SLANG_ARGS="-G WIDTH=865 -G DEPTH=32" CORE_UTILIZATION=25
 # The halves of a lane differ only in the sign of their third product, so the real half stands for both
 PART_ARGS_tbr_irc_lane_half := SYNTH_SLANG_ARGS="-G PART=0"
 PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
@@ -333,18 +333,18 @@ pnr-block-check:
 
 # ASSEMBLED TIMING AFTER LAYOUT
 # The small build's top is linked with a timing model of each unit on the
-# abort and epoch paths and timed as synth-link times the large build. A unit
+# abort paths and timed as synth-link times the large build. A unit
 # laid out whole by make pnr enters with its routed delays and the parasitics
-# extracted from its route. The engine and tbr_rot are laid out by parts, so
-# they enter as models of their synthesized netlists, without wires. tbr_irc,
-# tbr_qr and tbr_llr are on none of these paths and are left out of the
+# extracted from its route. The engine, tbr_rot and tbr_llr are laid out by
+# parts, so they enter as models of their synthesized netlists, without wires.
+# tbr_irc and tbr_qr are on none of these paths and are left out of the
 # netlist. The top's own wires are not placed, so they count as zero.
 # PNR_HOME is the folder that holds the layouts (small-<unit>).
 .PHONY: pnr-link pnr-view
 
 PNR_HOME ?= $(SYN_BUILD)
 LINK_ROUTED ?= tbr_cmd tbr_egr tbr_ing tbr_disp
-LINK_SYNTH ?= tbr_srch tbr_rot
+LINK_SYNTH ?= tbr_srch tbr_rot tbr_llr
 LINK_UNITS = $(LINK_ROUTED) $(LINK_SYNTH)
 LINK_DIR := $(SYN_BUILD)/link-small
 LINK_TOP = $(abspath $(LINK_DIR))/results/asap7/tbr_top/base
@@ -355,7 +355,7 @@ LINK_VIEWS = TBR_BLOCK_LEFS="$(foreach unit,$(LINK_UNITS),$(call link_view,$(uni
   TBR_BLOCK_SUMMARIES="$(foreach unit,$(LINK_UNITS),$(unit)=$(call link_view,$(unit))/$(unit).summary)"
 # A model has no registers inside, so a link from a unit to itself is a path
 # that leaves it and comes back through another unit.
-LINKS_small ?= u_cmd:u_egr u_cmd:u_ing u_cmd:u_cmd u_cmd:u_disp u_cmd:g_engine.u_srch u_cmd:u_rot \
+LINKS_small ?= u_cmd:u_egr u_cmd:u_ing u_cmd:u_cmd u_cmd:u_disp u_cmd:g_engine.u_srch u_cmd:u_llr u_cmd:u_rot \
   u_disp:g_engine.u_srch g_engine.u_srch:u_disp g_engine.u_srch:g_engine.u_srch u_rot:u_disp
 
 pnr-link: $(addprefix pnr-view-,$(LINK_UNITS))

@@ -336,12 +336,27 @@ long run is marked as such.
      - collision
    * - ``abort_repeat``
      - both, with ``+ABORTS=7``, ``8``, ``9`` and ``16``
-     - Carrier 0's job of 16 pure-noise REs at cap 64 is aborted by that
-       many back-to-back ``ABORT`` writes while its searches run, and a job
-       of 8 REs follows. After the first abort no beat of the aborted job may
-       leave, except one presented as it completes, and the new job's packet
-       must follow. From the eighth write on, ``PREADY`` may stay low
+     - Carrier 0's job of 16 pure-noise REs (one layer, two antennas, the
+       largest QAM and list, cap 64, ``llr_shift`` 0, channel entries of
+       300 LSB, noise of 3,000 LSB, sigma squared 18,000,000) is pushed in
+       cycle 25 and its packet sent from cycle 26. That many ``ABORT`` writes
+       then complete back to back from cycle 71, while its REs are still in
+       the front end, and a job of 8 REs at cap 10 is pushed 21 cycles after
+       the last (cycle 106 for eight writes). The schedule is checked. Nothing
+       of the first job may leave, no abort beat may appear, and the new
+       job's packet must leave whole
      - collision, E1
+   * - ``abort_other_push``
+     - large
+     - The carrier-0 job of ``abort_repeat`` pushed in cycle 25, and a job on
+       carrier 1 pushed in cycle 47 with its packet from cycle 49. Seven
+       ``ABORT`` writes of carrier 0 complete in cycles 89 to 101 and the
+       eighth has its setup phase in cycle 102. A PUSH of carrier 1 starts
+       in the next cycle, and that symbol's header is accepted in cycle 167.
+       The PUSH must wait no longer than its own 12 cycles, nothing of
+       carrier 0 may leave, and both packets of carrier 1 must leave whole
+       with no framing error
+     - collision, robustness, E1
    * - ``abort_storm``
      - both with ``+SEED=1`` (``+BURSTS=4`` on large), and long on both
        with ``+BURSTS=40``
@@ -351,49 +366,48 @@ long run is marked as such.
        held sink stalls the input, and timed to a header beat. Each write
        cuts every beat its carriers owe except one on the bus, and jobs
        pushed after the last write leave whole. In the large build carrier 1
-       must match a run of the same plan without the writes. A write may be
-       held only if a header of its carrier came between the eighth and
-       seventh writes before it, and must not complete within the QR
-       latency of the last channel beat of such a packet's REs
+       must match a run of the same plan without the writes
      - C5, collision, E1
-   * - ``abort_held_other``
+   * - ``abort_other_queue``
      - large
-     - Carrier 0's eighth ``ABORT`` write waits for its first job while
-       carrier 1 has jobs queued and in flight. During the wait carrier 1's
-       headers take queued descriptors and its beats leave, ``QUEUE`` then
-       reads as the model's and lower, and carrier 1's output matches a run
-       without the aborts beat for beat, every packet whole
+     - Carrier 0's first job is aborted by eight writes back to back while
+       carrier 1 has jobs queued and in flight, and a PUSH of each carrier
+       follows at once. Carrier 1's headers take their descriptors with no
+       framing error, and its output matches a run without the aborts beat
+       for beat, every packet whole
      - C5, robustness, E1
-   * - ``abort_held_reset``
+   * - ``abort_reset_write``
      - both
-     - Reset while carrier 0's eighth ``ABORT`` write waits, with a push
-       rejected, an entry queued and, on large, carrier 1's output packet
-       open. The write is given again in the first cycle after reset and
+     - After seven writes on carrier 0's first job, with a push rejected, an
+       entry queued and, on large, carrier 1's output packet open, reset
+       falls in the access phase of the eighth write, which therefore never
+       completes. The write is given again in the first cycle after reset and
        completes in the next. Every register reads its reset value, nothing
-       of the old jobs leaves, no abort beat closes the cut packet, and the
-       writes count from reset again
+       of the old jobs leaves and no abort beat closes the cut packet. A new
+       job then takes eight writes, and the job after it leaves whole
      - reset, E1
-   * - ``abort_held_sink``
+   * - ``abort_presented_beat``
      - both
-     - Carrier 0's eighth ``ABORT`` write with a beat of its first job
-       presented under a stopped sink. The presented beat does not hold the
-       write, so it completes within three cycles while the sink still stalls,
-       ``ABORT`` reads 1 until the beat and the abort beat have gone, and a
-       new job follows whole
+     - Eight writes while a beat of carrier 0's first job is presented under
+       a stopped sink. The writes complete while the sink still stalls, the
+       beat stays on the bus as it is, ``ABORT`` reads 1 until the beat and
+       the abort beat have gone, and a new job follows whole
      - collision, E1
-   * - ``abort_held_behind``
+   * - ``abort_behind_other``
      - large
-     - Carrier 0's REs wait behind more carrier 1 REs than its reorder slots
-       and dispatch queue hold, with the sink stopped. Carrier 0's eighth
-       ``ABORT`` write waits as long as the sink is stopped and completes
-       once it returns, while carrier 1 sends its whole packet
+     - With the sink stopped, carrier 0's REs wait in the front end behind
+       more carrier 1 REs than its reorder slots and dispatch queue hold.
+       Eight writes abort carrier 0 there, and the sink returns 600 cycles
+       after the first. Carrier 1 sends its whole packet, nothing of carrier
+       0's job leaves, and carrier 0's next job leaves whole
      - collision, E1
-   * - ``abort_held_both``
+   * - ``abort_both_eighth``
      - large
-     - One ``ABORT`` write of 3 that is carrier 0's eighth and carrier 1's
-       first. Carrier 1 keeps sending and takes a header while the write
-       waits, and both carriers are aborted in its completion cycle, with no
-       framing error
+     - Seven writes abort carrier 0, and once carrier 1's output has started
+       the eighth names both carriers and aborts both in its cycle. Carrier
+       1's queue is then empty, no owed beat of either carrier leaves except
+       one on the bus, no framing error is counted, and both carriers take
+       new jobs
      - collision, E1
    * - ``reset_mid``
      - both
@@ -685,8 +699,12 @@ point named here must be hit. ``c_unbuilt`` exists in the small build only and
      - ``c_abort``, ``c_abort_active`` (beat of an aborted job),
        ``c_abort_drop`` (stale job dropped in an engine),
        ``c_abort_both_in_flight``, ``c_abort_beat``, ``c_flush`` (reorder
-       lane flushed), ``c_push_during_abort``, ``c_abort_again``
-     - ``abort``, ``abort_in_flight``, ``abort_overlap``, ``drop_states``
+       lane flushed), ``c_push_during_abort``, ``c_abort_again``,
+       ``c_lat_drop`` (RE dropped at tbr_disp's input by the drop count),
+       ``c_abort_during_drop`` (abort while the drop count of the carrier
+       is not zero)
+     - ``abort``, ``abort_in_flight``, ``abort_overlap``, ``drop_states``,
+       ``abort_repeat``
    * - Input parsing
      - ``c_header_closes``, ``c_truncated``, ``c_erased_re``,
        ``c_overlong``, ``c_excess_beat``, ``c_sequence`` (wrong beat kind or

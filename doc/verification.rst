@@ -127,11 +127,11 @@ The top-level monitor applies these rules in all tests:
   accepted (also ``a_out_stable``).
 - TREADY, PREADY, TVALID and ``o_irq`` must be low in each reset cycle
   after the first.
-- PSLVERR is compared on each access, and PREADY may stay low for at most
-  16 cycles (``a_pready_bound``), except on an ``ABORT`` write from the
-  eighth abort of its carrier on, which the interface note lets wait without
-  a bound. ``abort_storm`` and the ``abort_held`` tests also check each
-  wait against the held-write rule.
+- PSLVERR is compared on each access. Every access other than a ``PUSH``
+  write with a ``PSTRB`` bit set must complete in its first access-phase
+  cycle (``a_pready_first``), and such a ``PUSH`` may hold PREADY low for at
+  most 16 cycles (``a_pready_bound``). Each test ends by printing the
+  longest wait of any ``ABORT`` write, and fails if it is not zero.
 - A read is compared under a mask. A plain read leaves out the fields whose
   timing the model cannot know, which are ``ABORT``, ``CNT_BLOCK``,
   ``CNT_FRAMING``, ``CNT_SAT``, ``CNT_RANK``, ``CNT_CAP`` and the
@@ -154,7 +154,10 @@ while the engines and tbr_disp drive it:
   on no ready meets a valid.
 - A record that is not stale gives one refund in the next cycle and one LLR
   record in take order, both equal to what the model gives for the result.
-  A stale record gives neither.
+  A stale record gives neither. A record is stale when the tag it is taken
+  with has its stale flag set. The LLR record leaves with the flag set
+  exactly when ``i_abort`` of its carrier pulsed from the take cycle until
+  the cycle before it leaves.
 - A requester held valid is served before any other is served twice, and
   never withdraws its record.
 - Once tbr_egr has been ready for four cycles, a cycle in which a record is

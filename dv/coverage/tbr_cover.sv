@@ -13,6 +13,7 @@ module tbr_cover_top
     input logic     [  OUT_USER_W-1:0] i_m_tuser,
     input logic                        i_irq,
     input logic     [NUM_CARRIERS-1:0] i_abort,
+    input logic     [NUM_CARRIERS-1:0] i_lat_drop,
     input logic     [NUM_CARRIERS-1:0] i_framing_inc,
     input logic                        i_block_framing_inc,
     input logic     [NUM_CARRIERS-1:0] i_pivot_flag,
@@ -79,6 +80,11 @@ module tbr_cover_top
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     c_abort :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_abort[c]);
+    c_lat_drop :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lat_take && int'(i_lat.job.carrier) == c && i_lat_drop[c]);
+    c_abort_during_drop :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) i_abort[c] && i_lat_drop[c]);
     c_framing :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_framing_inc[c]);
     c_pivot_floor :
@@ -241,7 +247,6 @@ module tbr_cover_srch
 ) (
     input logic                                   i_clk,
     input logic                                   i_rst_n,
-    input logic [NUM_CARRIERS-1:0][  EPOCH_W-1:0] i_epoch,
     input logic                                   i_expand4,
     input logic                                   i_normal4,
     input logic [             1:0]                i_child_absent,    // two nearest children
@@ -254,7 +259,7 @@ module tbr_cover_srch
     input logic [     THREADS-1:0]                i_ctx_busy,
     input logic [     THREADS-1:0][    TID_W-1:0] i_ctx_tid,
     input logic [     THREADS-1:0][CAR_IDX_W-1:0] i_thread_carrier,
-    input logic [     THREADS-1:0][  EPOCH_W-1:0] i_thread_epoch
+    input logic [     THREADS-1:0]                i_thread_stale
 );
   // A live thread of the carrier other than the one being dropped
   logic other_live;
@@ -265,7 +270,7 @@ module tbr_cover_srch
       logic [CAR_IDX_W-1:0] carrier;
       carrier = i_thread_carrier[i_ctx_tid[ctx]];
       if (i_ctx_busy[ctx] && carrier != i_carrier4 && int'(carrier) < NUM_CARRIERS &&
-          i_thread_epoch[i_ctx_tid[ctx]] == i_epoch[carrier]) begin
+          !i_thread_stale[i_ctx_tid[ctx]]) begin
         other_live = 1'b1;
       end
     end
@@ -405,6 +410,7 @@ bind tbr_top tbr_cover_top u_cover (
     .i_m_tuser          (o_m_tuser),
     .i_irq              (o_irq),
     .i_abort            (abort),
+    .i_lat_drop         (lat_drop),
     .i_framing_inc      (framing_inc),
     .i_block_framing_inc(block_framing_inc),
     .i_pivot_flag       (pivot_flag),
@@ -456,7 +462,6 @@ bind tbr_srch tbr_cover_srch #(
 ) u_cover (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_epoch(i_epoch),
     .i_expand4(expand4),
     .i_normal4(ctl4_r.mode == MODE_NORMAL),
     .i_child_absent({child[1][CAND_W-1], child[0][CAND_W-1]}),
@@ -471,8 +476,8 @@ bind tbr_srch tbr_cover_srch #(
     .i_thread_carrier({
       job_r[3].tag.carrier, job_r[2].tag.carrier, job_r[1].tag.carrier, job_r[0].tag.carrier
     }),
-    .i_thread_epoch({
-      job_r[3].tag.epoch, job_r[2].tag.epoch, job_r[1].tag.epoch, job_r[0].tag.epoch
+    .i_thread_stale({
+      job_r[3].tag.stale, job_r[2].tag.stale, job_r[1].tag.stale, job_r[0].tag.stale
     })
 );
 

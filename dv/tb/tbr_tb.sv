@@ -250,10 +250,9 @@ module tbr_tb;
   bit apb_last_slverr;
   longint apb_done_count = 0;
   int reset_request = 8;
-  bit apb_no_wait = 1'b0;  // only a PUSH write with a strobe may hold PREADY low
-  int abort_count[CARRIERS];  // ABORT writes that aborted carrier c since reset
-  int abort_hold_max;  // longest wait of a held ABORT write since reset
-  bit abort_hold_ok;  // the access on the bus may be held, for a_pready_bound
+  bit apb_may_wait = 1'b0;  // the access on the bus is a PUSH write with a strobe
+  int abort_wait_max = 0;  // longest wait of an ABORT write in the test, resets included
+  int abort_done_count = 0;  // ABORT writes completed in the test
 
   // Source
   int src_rate = 100;  // percent of cycles a ready beat is offered
@@ -560,20 +559,9 @@ module tbr_tb;
     return 1'b0;
   endfunction
 
-  // Carriers that the ABORT write on the bus aborts
-  function automatic int abort_targets();
-    int targets = 0;
-    if (!pwrite || !pstrb[0] || int'(paddr) != tb_reg_addr("ABORT", 0)) return 0;
-    for (int c = 0; c < CARRIERS; c++) if (pwdata[c]) targets |= 1 << c;
-    return targets;
-  endfunction
-
-  // From the eighth abort of a carrier since reset on, an ABORT write that
-  // aborts it may hold PREADY low for any number of cycles
-  function automatic bit abort_may_hold();
-    int targets = abort_targets();
-    for (int c = 0; c < CARRIERS; c++) if (targets[c] && abort_count[c] >= 7) return 1'b1;
-    return 1'b0;
+  // Only a PUSH write with a strobe may hold PREADY low
+  function automatic bit may_wait();
+    return psel && pwrite && pstrb != 0 && is_push_addr(int'(paddr));
   endfunction
 
   // MONITOR, MODEL CALLS AND DRIVERS
@@ -615,9 +603,7 @@ module tbr_tb;
       closeout_timing = 1'b0;
       foreach (closeout_erased[c]) closeout_erased[c] = 0;
       apb_wait = 0;
-      foreach (abort_count[c]) abort_count[c] = 0;
-      abort_hold_max = 0;
-      abort_hold_ok = 1'b0;
+      apb_may_wait = 1'b0;
       tbr_dpi_model_clock(model);
       // The source offers a beat in the first cycle after reset
       if (releasing && !src_have && src_enable && tb_src_pending() > 0) src_take();
@@ -633,19 +619,29 @@ module tbr_tb;
       s_accept  = s_tvalid && s_tready;
       m_accept  = m_tvalid && m_tready;
 
-      // APB protocol
+      // APB protocol. A wait is reported once, in its first cycle, and its
+      // length as the access completes.
       if (psel && penable && !pready) begin
         apb_wait++;
-        if (abort_may_hold()) begin
-          if (apb_wait > abort_hold_max) abort_hold_max = apb_wait;
-        end else begin
-          if (apb_wait > PREADY_WAIT_MAX) error($sformatf("PREADY low for %0d cycles", apb_wait));
-          if (abort_targets() != 0)
-            error($sformatf("ABORT write of %0x held PREADY low before the eighth abort", pwdata));
-          if (apb_no_wait && !(pwrite && pstrb != 0 && is_push_addr(int'(paddr))))
-            error($sformatf("%s %03x held PREADY low", pwrite ? "write" : "read", paddr));
-        end
-      end else apb_wait = 0;
+        if (pwrite && int'(paddr) == tb_reg_addr("ABORT", 0) && apb_wait > abort_wait_max)
+          abort_wait_max = apb_wait;
+        if (may_wait()) begin
+          if (apb_wait == PREADY_WAIT_MAX + 1)
+            error($sformatf("PREADY low for more than %0d cycles", PREADY_WAIT_MAX));
+        end else if (apb_wait == 1)
+          error($sformatf(
+                "%s %03x data %08x PSTRB %04b held PREADY low in its first access-phase cycle",
+                pwrite ? "write" : "read",
+                paddr,
+                pwdata,
+                pstrb
+                ));
+      end else begin
+        if (apb_done && apb_wait > 0 && !may_wait())
+          $display("%0d %s %03x completed after a wait of %0d cycles", cycle,
+                   pwrite ? "write" : "read", paddr, apb_wait);
+        apb_wait = 0;
+      end
 
       // Output stream
       if (m_held && !(m_tvalid && m_tdata == m_held_data && m_tkeep == m_held_keep &&
@@ -678,10 +674,10 @@ module tbr_tb;
         slverr = tbr_dpi_model_apb_write(model, int'(paddr), int'(pwdata), int'(pstrb));
         if (slverr != int'(pslverr))
           error($sformatf("ABORT write PSLVERR %0d, model %0d", pslverr, slverr));
+        abort_done_count++;
         for (int c = 0; c < CARRIERS; c++)
           if (pwdata[c] && pstrb[0]) begin
             aborted[c] = 1'b1;
-            abort_count[c]++;
             if (abort_exact) cut_owed(c, m_tvalid && !m_tready && int'(m_tid) == c);
           end
         for (int c = 0; c < CARRIERS; c++) begin
@@ -754,7 +750,7 @@ module tbr_tb;
       end
       tbr_dpi_model_clock(model);
       pop_model();
-      abort_hold_ok = abort_may_hold();
+      apb_may_wait = may_wait();
 
       // Source, next cycle
       if (src_measure && !s_tready) src_ready_low_cycles++;
@@ -1238,6 +1234,11 @@ module tbr_tb;
 
   task automatic finish_test();
     final_checks();
+    $display("MEASURED %s: %0d ABORT writes, the longest wait %0d cycles", test_name,
+             abort_done_count, abort_wait_max);
+    if (abort_wait_max != 0)
+      error($sformatf("an ABORT write held PREADY low for %0d cycles, none may wait", abort_wait_max
+            ));
     for (int c = 0; c < CARRIERS; c++)
       $display(
           "carrier %0d: %0d beats compared, %0d packets, %0d REs in",
@@ -1299,9 +1300,15 @@ module tbr_tb;
       m_tuser
   ))
   else error("a_out_stable: output beat changed under backpressure");
+  a_pready_first :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && $past(
+      psel && !penable
+  ) && !apb_may_wait |-> pready)
+  else error("a_pready_first: access other than a PUSH write with a strobe waited");
   a_pready_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready &&
-                   !abort_hold_ok |-> ##[1:PREADY_WAIT_MAX] pready)
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && $past(
+      psel && !penable
+  ) && !pready |-> ##[1:PREADY_WAIT_MAX] pready)
   else error("a_pready_bound: PREADY low too long");
 
 endmodule
@@ -1317,20 +1324,20 @@ endmodule
 module tbr_llr_watch
   import tbr_pkg::*;
 (
-    input logic                                     i_clk,
-    input logic                                     i_rst_n,
-    input logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
-    input logic     [ NUM_ENGINES-1:0]              i_result_valid,
-    input logic     [ NUM_ENGINES-1:0]              i_result_ready,
-    input result_t  [ NUM_ENGINES-1:0]              i_result,
-    input logic                                     i_bypass_valid,
-    input logic                                     i_bypass_ready,
-    input re_tag_t                                  i_bypass,
-    input logic                                     i_refund_valid,
-    input refund_t                                  i_refund,
-    input logic                                     i_llr_valid,
-    input logic                                     i_llr_ready,
-    input llr_rec_t                                 i_llr
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic    [NUM_CARRIERS-1:0] i_abort,
+    input logic    [ NUM_ENGINES-1:0] i_result_valid,
+    input logic    [ NUM_ENGINES-1:0] i_result_ready,
+    input result_t [ NUM_ENGINES-1:0] i_result,
+    input logic                       i_bypass_valid,
+    input logic                       i_bypass_ready,
+    input re_tag_t                    i_bypass,
+    input logic                       i_refund_valid,
+    input refund_t                    i_refund,
+    input logic                       i_llr_valid,
+    input logic                       i_llr_ready,
+    input llr_rec_t                   i_llr
 );
   import "DPI-C" function void tbr_dpi_llr(
     input int build_small,
@@ -1350,9 +1357,10 @@ module tbr_llr_watch
   int ready_run = 0;
   bit reset_seen = 1'b0;  // reset was low in the cycle before
 
+  // The flag of the register the tag leaves from
   function automatic bit stale(re_tag_t tag);
     if (int'(tag.carrier) >= NUM_CARRIERS) return 1'b1;
-    return tag.epoch != i_epoch[tag.carrier];
+    return tag.stale;
   endfunction
 
   function automatic int carrier_of(int r);
@@ -1419,7 +1427,9 @@ module tbr_llr_watch
         end
       end
 
-      // LLR records in take order
+      // LLR records in take order. A record becomes stale inside tbr_llr
+      // when its carrier is aborted in its take cycle or while it waits, and
+      // it leaves with the flag set.
       if (i_llr_valid && i_llr_ready) begin
         if (expected.size() == 0)
           tbr_tb.error($sformatf(
@@ -1445,6 +1455,7 @@ module tbr_llr_watch
         end
         if (int'(i_llr.tag.carrier) < NUM_CARRIERS) tbr_tb.llr_records[i_llr.tag.carrier]++;
       end
+      foreach (expected[k]) if (i_abort[expected[k].tag.carrier]) expected[k].tag.stale = 1'b1;
 
       // Fairness and rate
       if (i_llr_ready) ready_run++;
@@ -1488,7 +1499,7 @@ endmodule
 bind tbr_llr tbr_llr_watch u_watch (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_epoch       (i_epoch),
+    .i_abort       (i_abort),
     .i_result_valid(i_result_valid),
     .i_result_ready(o_result_ready),
     .i_result      (i_result),

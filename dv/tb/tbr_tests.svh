@@ -1749,7 +1749,6 @@ task automatic push_header_run(input int c, input int release_at, output longint
 endtask
 
 task automatic test_push_header();
-  apb_no_wait = 1'b1;
   for (int c = 0; c < CARRIERS; c++) begin
     longint span, delta;
     longint wants[$];
@@ -1780,7 +1779,6 @@ task automatic test_push_header();
             seen_after
             ));
   end
-  apb_no_wait = 1'b0;
 endtask
 
 // ABORT AND HEADER IN THE SAME CYCLE
@@ -1845,7 +1843,6 @@ task automatic abort_header_run(input int victim, input int c, input int release
 endtask
 
 task automatic test_abort_header();
-  apb_no_wait = 1'b1;
   for (int victim = 0; victim < CARRIERS; victim++)
     for (int c = 0; c < CARRIERS; c++) begin
       longint span, delta;
@@ -1868,7 +1865,6 @@ task automatic test_abort_header();
               seen_after
               ));
     end
-  apb_no_wait = 1'b0;
 endtask
 
 // RESET WITH EVERY REGISTER AWAY FROM ITS RESET VALUE
@@ -1947,7 +1943,6 @@ task automatic test_reset_state();
   while (!rst_n || reset_request > 0) tick();
 
   // First cycle after reset
-  apb_no_wait = 1'b1;
   if (!s_tvalid) error("no header presented in the first cycle after reset");
   if (!s_tready) error("o_s_tready low in the first cycle after reset");
   fork
@@ -1973,7 +1968,6 @@ task automatic test_reset_state();
   end
   apb_read_mask(tb_reg_addr("CNT_FRAMING", 0), -1, value);
   if (value != 1) error($sformatf("CNT_FRAMING %0d after the header with no descriptor", value));
-  apb_no_wait = 1'b0;
 
   // Nothing of the jobs before the reset leaves
   sink_hold = 1'b0;
@@ -2139,7 +2133,6 @@ endtask
 
 task automatic test_cnt_clear_carrier();
   re_count_check = 1'b0;
-  apb_no_wait = 1'b1;
   for (int c = 0; c < CARRIERS; c++)
     for (int kind = EVENT_FRAMING; kind <= EVENT_CAP; kind++) event_clear_check(c, kind);
 endtask
@@ -2478,7 +2471,6 @@ task automatic push_partial(input int c, input bit [3:0] strb, input int want_co
 endtask
 
 task automatic test_push_strobe();
-  apb_no_wait = 1'b1;
   for (int c = 0; c < CARRIERS; c++) begin
     desc_s d = make_desc(2, 24, 1, 2, 4, 4);
     desc_s first, second;
@@ -2519,7 +2511,6 @@ task automatic test_push_strobe();
     drain();
     check_last_sizes(c, '{packet_bytes_of(first), packet_bytes_of(second)});
   end
-  apb_no_wait = 1'b0;
 endtask
 
 // CNT_RANK CLEARED IN THE CYCLE OF ITS EVENT
@@ -2527,7 +2518,6 @@ endtask
 // rank flagged and CNT_RANK counts the group at its first RE.
 task automatic test_cnt_clear_rank();
   re_count_check = 1'b0;
-  apb_no_wait = 1'b1;
   for (int c = 0; c < CARRIERS; c++) event_clear_check(c, EVENT_RANK);
 endtask
 
@@ -2578,7 +2568,6 @@ task automatic reject_run(input int c, input int clear, input int gap, output lo
 endtask
 
 task automatic test_cnt_clear_reject();
-  apb_no_wait = 1'b1;
   for (int c = 0; c < CARRIERS; c++) begin
     longint push_done, clear_done, irq_first, event_at, lag;
     int count, status;
@@ -2673,7 +2662,6 @@ endtask
 
 task automatic test_irq_lag();
   re_count_check = 1'b0;
-  apb_no_wait = 1'b1;
   for (int c = 0; c < CARRIERS; c++) begin
     irq_fall_check(c);
     irq_enable_lag(c);
@@ -2749,7 +2737,6 @@ task automatic test_cnt_strobe();
   longint irq_cycle, probe;
   int count, status, event_offset;
   re_count_check = 1'b0;
-  apb_no_wait = 1'b1;
 
   // A partial clear and one with no strobe around a stray beat
   stray_beat_run(-1, 1'b0, irq_cycle, count, status);
@@ -2781,7 +2768,6 @@ task automatic test_cnt_strobe();
       strobe_clear_round(names[k], c, 20, '{4'b0010});
       strobe_clear_round(names[k], c, 20, '{4'b0000, 4'b0110});
     end
-  apb_no_wait = 1'b0;
 endtask
 
 // PUSH TO A FULL QUEUE IN THE CYCLE A HEADER TAKES ITS OLDEST ENTRY
@@ -2830,7 +2816,6 @@ task automatic full_pop_run(input int c, input int release_at, output longint de
 endtask
 
 task automatic test_queue_full_pop();
-  apb_no_wait = 1'b1;
   for (int c = 0; c < CARRIERS; c++) begin
     longint span, delta;
     bit seen_before = 1'b0, seen_same = 1'b0, seen_after = 1'b0;
@@ -2848,7 +2833,6 @@ task automatic test_queue_full_pop();
             "carrier %0d headers never met the PUSH to a full queue one cycle before, in and after its completion cycle (%0d%0d%0d)",
             c, seen_before, seen_same, seen_after));
   end
-  apb_no_wait = 1'b0;
 endtask
 
 // ABORT AND A FRAMING ERROR OF ITS CARRIER IN ONE CYCLE
@@ -2929,7 +2913,6 @@ task automatic abort_framing_run(input int how, input int victim, input int c, i
 endtask
 
 task automatic test_abort_framing();
-  apb_no_wait = 1'b1;
   for (int how = ABORT_NO_MATCH; how <= ABORT_OPEN; how++)
     for (int victim = 0; victim < CARRIERS; victim++)
       for (int c = 0; c < CARRIERS; c++) begin
@@ -2949,7 +2932,6 @@ task automatic test_abort_framing();
                 "headers of carrier %0d never met the abort of carrier %0d one cycle before, in and after its cycle (%0d%0d%0d)",
                 c, victim, seen_before, seen_same, seen_after));
       end
-  apb_no_wait = 1'b0;
 endtask
 
 function automatic int plusarg_int(string name, int fallback);
@@ -3019,127 +3001,337 @@ task automatic test_irc_clamp();
     error($sformatf("saturation causes %08x, expected %08x", value & cause_mask, cause_mask));
 endtask
 
-// ABORTS THAT BRING THE EPOCH BACK
-// Carrier 0 takes a job of 16 pure-noise REs at cap 64, so its searches run
-// long, and ABORT is written count times back to back while they run. A job
-// of 8 REs follows. Cycles are counted from the first rising edge after reset,
-// which is cycle 0. After the first ABORT write completes, no beat of the
-// first job may leave except one presented in that cycle, whatever the count.
-longint repeat_first_abort;  // cycle of the first ABORT completion, -1 before it
-bit repeat_offered;  // a beat of symbol 0 was presented at the first abort
-int repeat_early;  // beats of symbol 0 up to the first abort
-int repeat_late;  // beats of symbol 0 after it
-bit [22:0] repeat_late_user;
-bit [31:0] repeat_late_keep;
-longint repeat_late_cycle;
+// ABORTS BACK TO BACK ON A SCHEDULE
+// Cycles are counted from sched_zero, the first rising edge after reset,
+// which is cycle 0. An event seen by the monitor at an edge is given the
+// number of that edge. The sampler keeps the completion cycle of every ABORT
+// and PUSH write, the wait of each PUSH, the acceptance cycle of every header
+// and the data beats of each carrier and symbol.
+longint sched_zero = -1;
+longint sched_aborts[$];
+longint sched_abort_setup[$];  // setup cycle of each completed ABORT write
+longint sched_pushes[CARRIERS][$];
+longint sched_push_setup[CARRIERS][$];
+int sched_push_wait[CARRIERS][$];
+longint sched_headers[CARRIERS][$];
+int sched_header_symbol[CARRIERS][$];
+int sched_beats[CARRIERS][16];
+longint sched_first_beat[CARRIERS][16];
+longint sched_setup;
+int sched_wait;
 
-function automatic void repeat_sample();
-  longint now = ($time + 5) / 10;  // the monitor's cycle count at this edge
-  if (m_tvalid && m_tready && m_tid == 0 && !m_tuser[22] && m_tuser[3:0] == 0) begin
-    if (repeat_first_abort < 0) repeat_early++;
-    else if (repeat_offered) repeat_offered = 1'b0;
-    else begin
-      if (repeat_late == 0) begin
-        repeat_late_user  = m_tuser;
-        repeat_late_keep  = m_tkeep;
-        repeat_late_cycle = now;
-      end
-      repeat_late++;
+function automatic void sched_clear();
+  sched_aborts.delete();
+  sched_abort_setup.delete();
+  for (int c = 0; c < CARRIERS; c++) begin
+    sched_pushes[c].delete();
+    sched_push_setup[c].delete();
+    sched_push_wait[c].delete();
+    sched_headers[c].delete();
+    sched_header_symbol[c].delete();
+    for (int s = 0; s < 16; s++) begin
+      sched_beats[c][s] = 0;
+      sched_first_beat[c][s] = -1;
     end
-  end
-  if (repeat_first_abort < 0 && psel && penable && pready && pwrite &&
-      int'(paddr) == tb_reg_addr("ABORT", 0)) begin
-    repeat_first_abort = now;
-    repeat_offered = m_tvalid && !m_tready && m_tid == 0 && !m_tuser[22] && m_tuser[3:0] == 0;
   end
 endfunction
 
-always @(posedge clk) if (rst_n && test_name == "abort_repeat") repeat_sample();
+function automatic void sched_sample();
+  longint now = ($time + 5) / 10 - sched_zero;  // the monitor's cycle count at this edge
+  int c = int'(s_tdata[0]);
+  if (psel && !penable) begin
+    sched_setup = now;
+    sched_wait  = 0;
+  end
+  if (psel && penable && !pready) sched_wait++;
+  if (psel && penable && pready && pwrite) begin
+    if (int'(paddr) == tb_reg_addr("ABORT", 0)) begin
+      sched_aborts.push_back(now);
+      sched_abort_setup.push_back(sched_setup);
+    end
+    for (int k = 0; k < CARRIERS; k++)
+      if (int'(paddr) == tb_reg_addr("PUSH", k)) begin
+        sched_pushes[k].push_back(now);
+        sched_push_setup[k].push_back(sched_setup);
+        sched_push_wait[k].push_back(sched_wait);
+      end
+  end
+  if (s_tvalid && s_tready && s_tuser[1:0] == 2'd0 && c < CARRIERS) begin
+    sched_headers[c].push_back(now);
+    sched_header_symbol[c].push_back(int'(s_tdata[7:4]));
+  end
+  if (m_tvalid && m_tready && !m_tuser[22] && int'(m_tid) < CARRIERS) begin
+    if (sched_first_beat[m_tid][m_tuser[3:0]] < 0) sched_first_beat[m_tid][m_tuser[3:0]] = now;
+    sched_beats[m_tid][m_tuser[3:0]]++;
+  end
+endfunction
 
-// Returns just after the edge of cycle when, counted from edge zero
-task automatic at_cycle(input longint zero, input longint when);
-  if (cycle > zero + when)
-    error($sformatf("schedule: cycle %0d already passed", when));
-  while (cycle < zero + when) tick();
+always @(posedge clk) if (rst_n && sched_zero >= 0) sched_sample();
+
+// Returns just after the edge of cycle when
+task automatic at_cycle(input longint when);
+  if (cycle > sched_zero + when) error($sformatf("schedule: cycle %0d already passed", when));
+  while (cycle < sched_zero + when) tick();
 endtask
 
-// Staging writes and a PUSH that completes in cycle done when it waits the
-// front-end note's 12 cycles. The source is let go as PREADY rises, so the
-// header is accepted in the cycle after the PUSH completes whatever the wait.
+// Staging writes now and a PUSH that completes in cycle done when it waits
+// the front-end note's 12 cycles. With let_go set the source is let go as
+// PREADY rises, so the header is accepted in the cycle after the PUSH
+// completes. PUSH_STATUS is read by the caller, where the schedule leaves
+// room.
 localparam int PUSH_WAIT = 12;
 
-task automatic repeat_push(input longint zero, input longint done, input desc_s d);
-  int status;
-  at_cycle(zero, done - longint'(PUSH_WAIT) - 8);
-  staging_write(0, d);
+task automatic sched_push(input int c, input longint done, input desc_s d, input bit let_go);
+  staging_write(c, d);
+  at_cycle(done - longint'(PUSH_WAIT) - 2);
   fork
-    apb_write(tb_reg_addr("PUSH", 0), 1);
+    apb_write(tb_reg_addr("PUSH", c), 1);
     begin
       do tick(); while (!(psel && penable && pready));
-      src_enable = 1'b1;
+      if (let_go) src_enable = 1'b1;
     end
   join
-  $display("symbol %0d pushed in cycle %0d", d.symbol, cycle - zero);
-  apb_read(tb_reg_addr("PUSH_STATUS", 0), status);
-  if (status != 0) error($sformatf("push of symbol %0d rejected with code %0d", d.symbol, status));
 endtask
 
-task automatic test_abort_repeat(input int count);
-  longint zero = cycle + 1;
-  longint last_abort;
-  longint tlast_cycle = -1;
-  int value;
-  desc_s first = make_desc(0, 16, 1, 2, MAX_QAM_BITS, 4);
-  desc_s second;
-  first.list = LEAF_MAX;
-  first.cap = 64;
-  first.llr_shift = 0;
-  second = first;
-  second.symbol = 1;
-  second.num_re = 8;
-  second.cap = 10;
+task automatic sched_status(input int c, input int symbol);
+  int status;
+  apb_read(tb_reg_addr("PUSH_STATUS", c), status);
+  if (status != 0)
+    error($sformatf("carrier %0d push of symbol %0d rejected with code %0d", c, symbol, status));
+endtask
+
+// Holds the source once no more than left beats are queued
+bit sched_held;
+
+task automatic sched_hold_at(input int left);
+  sched_held = 1'b0;
+  fork
+    begin
+      while (tb_src_pending() > left) tick();
+      src_enable = 1'b0;
+      sched_held = 1'b1;
+    end
+  join_none
+endtask
+
+// Lets the held source go so that its next beat is accepted in cycle when.
+// The hold may fall in the same cycle, so the release waits for it.
+task automatic sched_release(input longint when);
+  at_cycle(when - 2);
+  wait (sched_held);
+  src_enable = 1'b1;
+endtask
+
+function automatic void sched_expect(string what, longint seen, longint want);
+  if (seen != want) error($sformatf("schedule: %s in cycle %0d, planned %0d", what, seen, want));
+endfunction
+
+// The n-th PUSH of carrier c, and the header of the given symbol, at the
+// cycles planned
+function automatic void sched_expect_push(int c, int n, longint done);
+  if (sched_pushes[c].size() <= n) begin
+    error($sformatf("schedule: carrier %0d PUSH %0d never completed", c, n));
+    return;
+  end
+  sched_expect($sformatf("carrier %0d PUSH %0d completed", c, n), sched_pushes[c][n], done);
+endfunction
+
+function automatic void sched_expect_header(int c, int symbol, longint at);
+  foreach (sched_headers[c][k])
+    if (sched_header_symbol[c][k] == symbol) begin
+      sched_expect($sformatf("carrier %0d header of symbol %0d accepted", c, symbol),
+                   sched_headers[c][k], at);
+      return;
+    end
+  error($sformatf("schedule: carrier %0d header of symbol %0d never accepted", c, symbol));
+endfunction
+
+// ABORT writes completing back to back from cycle first
+function automatic void sched_expect_aborts(longint first, int count);
+  if (sched_aborts.size() != count)
+    error($sformatf("schedule: %0d ABORT writes completed, %0d planned", sched_aborts.size(), count
+          ));
+  foreach (sched_aborts[k])
+    sched_expect($sformatf("ABORT write %0d completed", k + 1), sched_aborts[k],
+                 first + 2 * longint'(k));
+endfunction
+
+// The job of 16 pure-noise REs at cap 64 on carrier c, whose searches run long
+function automatic desc_s sched_noise_job(int symbol);
+  desc_s d = make_desc(symbol, 16, 1, 2, MAX_QAM_BITS, 4);
+  d.list = LEAF_MAX;
+  d.cap = 64;
+  d.llr_shift = 0;
   tb_stim_option("channel_lsb", 300.0);
   tb_stim_option("noise_only", 1.0);
   tb_stim_option("noise_lsb", 3000.0);
   tb_stim_option("sigma2", 18.0e6);
-  repeat_first_abort = -1;
-  repeat_offered = 1'b0;
-  repeat_early = 0;
-  repeat_late = 0;
+  return d;
+endfunction
+
+// ONE CARRIER ABORTED BY BACK-TO-BACK WRITES
+// Carrier 0's noise job is pushed in cycle 25 and its packet is accepted from
+// cycle 26. ABORT is written count times back to back, the first completing in
+// cycle 71, while the job's REs are still in the front end. A job of 8 REs
+// follows, pushed 21 cycles after the last write. No RE of the first job can
+// have reached the output by cycle 71, so nothing of it may leave at all, and
+// the new job's packet must follow whole. Every write cuts the beats carrier
+// 0 owes (abort_exact).
+task automatic test_abort_repeat(input int count);
+  longint last_abort;
+  longint tlast_cycle = -1;
+  int value;
+  desc_s first, second;
+  abort_exact = 1'b1;
+  sched_zero = cycle + 1;
+  sched_clear();
+  first = sched_noise_job(0);
+  second = first;
+  second.symbol = 1;
+  second.num_re = 8;
+  second.cap = 10;
 
   // Symbol 0, pushed in cycle 25
   src_enable = 1'b0;
   send(0, first);
-  repeat_push(zero, 25, first);
+  sched_push(0, 25, first, 1'b1);
+  sched_status(0, 0);
   while (src_have || tb_src_pending() > 0 || s_tvalid) begin
-    if (s_tvalid && s_tready && s_tlast) tlast_cycle = cycle + 1;
+    if (s_tvalid && s_tready && s_tlast) tlast_cycle = cycle + 1 - sched_zero;
     tick();
   end
-  $display("symbol 0 TLAST accepted in cycle %0d", tlast_cycle - zero);
+  $display("symbol 0 TLAST accepted in cycle %0d", tlast_cycle);
 
-  // ABORT writes back to back, the first completing in cycle 71
-  at_cycle(zero, 69);
-  for (int k = 0; k < count; k++) apb_write(tb_reg_addr("ABORT", 0), 1, 4'h1);
-  last_abort = cycle - zero;
-  $display("%0d ABORT writes completed in cycles %0d to %0d, the longest held %0d cycles", count,
-           repeat_first_abort - zero, last_abort, abort_hold_max);
+  // ABORT writes back to back from cycle 71
+  at_cycle(69);
+  repeat (count) apb_write(tb_reg_addr("ABORT", 0), 1, 4'h1);
+  last_abort = cycle - sched_zero;
 
-  // Symbol 1, pushed 21 cycles after the last abort
+  // Symbol 1, pushed 21 cycles after the last write
   src_enable = 1'b0;
   send(0, second);
-  repeat_push(zero, last_abort + 21, second);
+  sched_push(0, last_abort + 21, second, 1'b1);
+  sched_status(0, 1);
   drain();
-
   value = 1;
   abort_wait(1, "", value);
-  $display("beats of symbol 0: %0d up to the first abort, %0d after it", repeat_early,
-           repeat_late);
-  if (repeat_late > 0)
-    error($sformatf(
-          "%0d beats of the aborted symbol 0 left after the aborts, the first in cycle %0d: TKEEP %08x symbol %0d subcarrier %0d byte %0d abort flag %0d",
-          repeat_late, repeat_late_cycle - zero, repeat_late_keep, repeat_late_user[3:0],
-          repeat_late_user[15:4], repeat_late_user[21:16], repeat_late_user[22]));
-  check_last_sizes(0, '{packet_bytes_of(second)});
+
+  sched_expect_push(0, 0, 25);
+  sched_expect_header(0, 0, 26);
+  sched_expect_aborts(71, count);
+  sched_expect_push(0, 1, last_abort + 21);
+  sched_expect_header(0, 1, last_abort + 22);
+  $display("%0d ABORT writes completed in cycles %0d to %0d, symbol 1 pushed in cycle %0d",
+           sched_aborts.size(), sched_aborts.size() > 0 ? sched_aborts[0] : -1, last_abort,
+           last_abort + 21);
+  if (sched_beats[0][0] != 0)
+    error($sformatf("%0d beats of the aborted symbol 0 left, the first in cycle %0d",
+                    sched_beats[0][0], sched_first_beat[0][0]));
+  if (abort_beats[0] != 0)
+    error($sformatf("%0d abort beats with no packet of carrier 0 open", abort_beats[0]));
+  check_all_sizes(0, '{packet_bytes_of(second)});
+  sched_zero = -1;
+endtask
+
+// ABORTS OF ONE CARRIER BESIDE A PUSH OF THE OTHER
+// Carrier 0's noise job is pushed in cycle 25 with its packet from cycle 26,
+// and carrier 1's symbol 2 in cycle 47 with its packet from cycle 49. Seven
+// ABORT writes of carrier 0 complete back to back in cycles 89 to 101, and
+// the eighth has its setup phase in cycle 102, while carrier 0's REs are
+// still in the front end. Carrier 1's PUSH of symbol 3 starts in the next
+// cycle, and its header is accepted in cycle 167. Every ABORT write and the
+// PUSH must complete without waiting beyond the PUSH's own 12 cycles, so the
+// header finds its descriptor. Nothing of carrier 0 may leave (abort_exact),
+// and both packets of carrier 1 must leave whole, with no framing error.
+localparam longint OTHER_PUSH_AT = 47;
+localparam longint OTHER_PACKET_AT = 49;
+localparam longint OTHER_ABORT_AT = 89;
+localparam longint OTHER_HEADER_AT = 167;
+
+task automatic test_abort_other_push();
+  int other = CARRIERS - 1;
+  int value, queued, second_beats, third_beats;
+  longint eighth_done, push_setup;
+  desc_s first, second, third;
+  if (CARRIERS < 2) begin
+    error("abort_other_push needs the two-carrier build");
+    return;
+  end
+  abort_exact = 1'b1;
+  sched_zero = cycle + 1;
+  sched_clear();
+  first  = sched_noise_job(0);
+  second = make_desc(2, 32, 2, 4, 4, 4);
+  third  = make_desc(3, 24, 2, 2, 6, 4);
+
+  // Both packets of carrier 1 queue behind carrier 0's, and the source is
+  // held after each of the first two
+  src_enable = 1'b0;
+  send(0, first);
+  tb_stim_seed(101);
+  queued = tb_src_pending();
+  send(other, second);
+  second_beats = tb_src_pending() - queued;
+  send(other, third);
+  third_beats = tb_src_pending() - queued - second_beats;
+  sched_hold_at(second_beats + third_beats);
+
+  // Carrier 0's job in cycle 25, carrier 1's symbol 2 in cycle 47
+  sched_push(0, 25, first, 1'b1);
+  sched_push(other, OTHER_PUSH_AT, second, 1'b0);
+  sched_release(OTHER_PACKET_AT);
+  sched_hold_at(third_beats);
+  sched_status(0, 0);
+  sched_status(other, 2);
+  staging_write(other, third);
+
+  // Eight ABORT writes of carrier 0, then carrier 1's PUSH. The header is
+  // let go on its own schedule, whatever the APB port does.
+  fork
+    sched_release(OTHER_HEADER_AT);
+  join_none
+  at_cycle(OTHER_ABORT_AT - 2);
+  repeat (8) apb_write(tb_reg_addr("ABORT", 0), 1, 4'h1);
+  eighth_done = cycle - sched_zero;
+  apb_write(tb_reg_addr("PUSH", other), 1);
+  sched_status(other, 3);
+  wait (src_enable);
+  drain();
+  value = 1;
+  abort_wait(1, "", value);
+
+  // Schedule as planned
+  sched_expect_push(0, 0, 25);
+  sched_expect_header(0, 0, 26);
+  sched_expect_push(other, 0, OTHER_PUSH_AT);
+  sched_expect_header(other, 2, OTHER_PACKET_AT);
+  sched_expect_aborts(OTHER_ABORT_AT, 8);
+  if (sched_abort_setup.size() == 8) sched_expect("ABORT write 8 setup", sched_abort_setup[7], 102);
+  sched_expect_header(other, 3, OTHER_HEADER_AT);
+  if (sched_pushes[other].size() == 2) begin
+    push_setup = sched_push_setup[other][1];
+    $display("carrier %0d PUSH of symbol 3: setup in cycle %0d, completed in cycle %0d after %0d wait cycles",
+             other, push_setup, sched_pushes[other][1], sched_push_wait[other][1]);
+    sched_expect("carrier 1 PUSH of symbol 3 setup", push_setup, eighth_done + 1);
+    if (sched_push_wait[other][1] > PUSH_WAIT)
+      error($sformatf("carrier %0d PUSH of symbol 3 waited %0d cycles, its own wait is %0d", other,
+                      sched_push_wait[other][1], PUSH_WAIT));
+    if (sched_pushes[other][1] >= OTHER_HEADER_AT)
+      error($sformatf("carrier %0d PUSH of symbol 3 completed in cycle %0d, not before its header",
+                      other, sched_pushes[other][1]));
+  end else error($sformatf("carrier %0d: %0d PUSH writes completed, 2 planned", other,
+                           sched_pushes[other].size()));
+
+  // Output
+  if (sched_beats[0][0] != 0 || out_beats[0] != 0)
+    error($sformatf("%0d beats of carrier 0 left after its job was aborted, the first in cycle %0d",
+                    out_beats[0], sched_first_beat[0][0]));
+  check_all_sizes(other, '{packet_bytes_of(second), packet_bytes_of(third)});
+  apb_read_mask(tb_reg_addr("CNT_FRAMING", other), -1, value);
+  if (value != 0) error($sformatf("carrier %0d CNT_FRAMING %0d, expected 0", other, value));
+  apb_read_mask(tb_reg_addr("QUEUE", other), -1, value);
+  if (value != 0) error($sformatf("carrier %0d QUEUE %0d after its packets, expected 0", other, value));
+  sched_zero = -1;
 endtask
 
 // ABORT STORMS UNDER TRAFFIC
@@ -3172,7 +3364,7 @@ localparam int PUSH_BEFORE = 1;  // the ABORT write follows the PUSH write
 localparam int PUSH_AFTER = 2;  // the ABORT write comes between staging and PUSH
 
 localparam int STORM_NO_AIM = -100;
-localparam int STORM_LONG_BURST = 8;  // writes that bring a 3-bit abort count round
+localparam int STORM_LONG_BURST = 8;  // writes in a long burst
 localparam int STORM_ROOM_HOLD = 1000;  // cycles waiting for queue room before a held sink is let go
 
 typedef struct {
@@ -3509,135 +3701,6 @@ task automatic storm_run(input bit aborts);
       storm_aim_target, storm_aim_near);
 endtask
 
-// HELD ABORT WRITES AT THE PORTS
-// The interface note holds write n of carrier c while an RE of c is inside
-// whose header was accepted between writes n - 8 and n - 7. The watcher keeps
-// its own copy of the descriptor queues, so it knows which headers open a
-// packet, and checks two sides of the rule:
-// - a write may be held only if a header of its carrier came in that window,
-//   boundary cycles included, so writes 1 to 7 after reset are never held,
-// - a write must not complete while an RE of the window can still be inside.
-//   A non-erased RE leaves tbr_rot only after its group's decomposition, which
-//   the QR latency puts at least that many cycles after the group's last
-//   channel beat.
-localparam int STORM_QR_LATENCY = SMALL ? 161 : 309;
-localparam int STORM_WINDOW = 8;  // writes from an RE's window to the write that waits for it
-localparam int STORM_SINK_FREE = 500;  // held-write cycles after which a held sink is let go
-
-bit storm_watch = 1'b0;
-int storm_queue[CARRIERS][$];  // symbols of the queued descriptors
-int storm_desc_symbol[CARRIERS];
-int storm_numbered[CARRIERS];  // aborting writes since reset
-longint storm_last_abort[CARRIERS];
-bit storm_window_header[CARRIERS][$];  // by interval between writes
-longint storm_window_bound[CARRIERS][$];  // earliest completion of the write that waits
-bit storm_packet_live = 1'b0;
-int storm_packet_carrier;
-int storm_packet_window;
-longint storm_channel_at;
-int storm_access_wait = 0;
-int storm_held_writes, storm_wait_max, storm_bound_writes, storm_sink_freed;
-
-function automatic void storm_watch_reset();
-  for (int c = 0; c < CARRIERS; c++) begin
-    storm_queue[c].delete();
-    storm_numbered[c] = 0;
-    storm_last_abort[c] = -1;
-    storm_window_header[c] = '{1'b0};
-    storm_window_bound[c] = '{longint'(-1)};
-  end
-  storm_packet_live = 1'b0;
-  storm_access_wait = 0;
-endfunction
-
-function automatic void storm_write_check(int mask, bit held, int waited);
-  longint bound = -1;
-  bit may_hold = 1'b0;
-  string what = "";
-  int n, window;
-  for (int c = 0; c < CARRIERS; c++)
-    if (mask[c]) begin
-      storm_numbered[c]++;
-      n = storm_numbered[c];
-      window = n - STORM_WINDOW;
-      if (window >= 0) begin
-        may_hold |= storm_window_header[c][window];
-        if (storm_window_bound[c][window] > bound) bound = storm_window_bound[c][window];
-      end
-      what = {what, $sformatf(" write %0d of carrier %0d", n, c)};
-      storm_last_abort[c] = cycle;
-      storm_window_header[c].push_back(1'b0);
-      storm_window_bound[c].push_back(-1);
-      storm_queue[c].delete();
-      if (storm_packet_carrier == c) storm_packet_live = 1'b0;
-    end
-  if (held) begin
-    storm_held_writes++;
-    if (waited > storm_wait_max) storm_wait_max = waited;
-  end
-  if (held && !may_hold)
-    error($sformatf("ABORT%s held %0d cycles with no header of its carrier in its window", what,
-                    waited));
-  if (bound >= 0) storm_bound_writes++;
-  if (cycle < bound)
-    error($sformatf(
-          "ABORT%s completed %0d cycles before an RE of its window can have reached dispatch",
-          what, bound - cycle));
-endfunction
-
-function automatic void storm_watch_cycle();
-  bit done = psel && penable && pready;
-  int c = int'(s_tdata[0]);
-  int found = -1;
-  int last;
-  longint ready_at;
-
-  // A held write can wait for REs behind a held sink, so the sink is let go
-  if (psel && penable && !pready && abort_targets() != 0) storm_access_wait++;
-  if (storm_access_wait == STORM_SINK_FREE && sink_hold) begin
-    sink_hold = 1'b0;
-    storm_sink_freed++;
-  end
-
-  // Aborts act first, then a header sees the queue before a PUSH of its cycle
-  if (done && abort_targets() != 0)
-    storm_write_check(int'(pwdata), storm_access_wait > 0, storm_access_wait);
-  if (done) storm_access_wait = 0;
-  if (s_tvalid && s_tready)
-    case (s_tuser[1:0])
-      2'd0:
-      if (c < CARRIERS) begin
-        last = storm_window_header[c].size() - 1;
-        storm_window_header[c][last] = 1'b1;
-        if (storm_last_abort[c] == cycle && last > 0) storm_window_header[c][last-1] = 1'b1;
-        foreach (storm_queue[c][k])
-          if (found < 0 && storm_queue[c][k] == int'(s_tdata[7:4])) found = k;
-        for (int k = 0; k <= found; k++) void'(storm_queue[c].pop_front());
-        storm_packet_live = found >= 0 && storm_last_abort[c] != cycle;
-        storm_packet_carrier = c;
-        storm_packet_window = storm_window_bound[c].size() - 1;
-      end else storm_packet_live = 1'b0;
-      2'd1: storm_channel_at = cycle;
-      2'd3:
-      if (storm_packet_live) begin
-        ready_at = storm_channel_at + longint'(STORM_QR_LATENCY);
-        if (ready_at > storm_window_bound[storm_packet_carrier][storm_packet_window])
-          storm_window_bound[storm_packet_carrier][storm_packet_window] = ready_at;
-      end
-      default: ;
-    endcase
-  for (int k = 0; k < CARRIERS; k++) begin
-    if (done && pwrite && int'(paddr) == tb_reg_addr("DESC0", k) && pstrb[0])
-      storm_desc_symbol[k] = int'(pwdata[3:0]);
-    if (done && pwrite && int'(paddr) == tb_reg_addr("PUSH", k) && pstrb != 0)
-      storm_queue[k].push_back(storm_desc_symbol[k]);
-  end
-endfunction
-
-always @(posedge clk)
-  if (!rst_n) storm_watch_reset();
-  else if (storm_watch) storm_watch_cycle();
-
 task automatic test_abort_storm();
   int seed = plusarg_int("SEED", 1);
   int bursts = plusarg_int("BURSTS", 8);
@@ -3647,11 +3710,6 @@ task automatic test_abort_storm();
   beat_s first[$];
   abort_exact = 1'b1;
   record_beats = 1'b1;
-  storm_watch = 1'b1;
-  storm_held_writes = 0;
-  storm_wait_max = 0;
-  storm_bound_writes = 0;
-  storm_sink_freed = 0;
   if (!$test$plusargs("MAX_CYCLES")) max_cycles = 100_000 + longint'(passes * bursts) * 8_000;
 
   for (int pass = 0; pass < passes; pass++) begin
@@ -3684,9 +3742,6 @@ task automatic test_abort_storm();
       $display("carrier %0d: %0d beats compared with the run without aborts", other, first.size());
     end
   end
-  $display(
-      "MEASURED %s: %0d ABORT writes held (longest %0d cycles, %0d until the sink was let go), %0d with an RE of their window counted",
-      test_name, storm_held_writes, storm_wait_max, storm_sink_freed, storm_bound_writes);
 
   // The storm must have reached its races
   if (bursts >= 4 && (hits == 0 || held == 0 || owed_runs == 0 || beside == 0))
@@ -3955,85 +4010,68 @@ task automatic test_irc_sat_wide();
   end
 endtask
 
-// HELD ABORT WRITES AT THE TOP LEVEL
-// A carrier's eighth ABORT write since reset waits for the REs of the jobs
-// whose headers came before its first. held_sample counts the cycles that the
-// ABORT write on the bus waits with PREADY low and the traffic of each carrier
-// in those cycles. Every test here cuts owed beats exactly (abort_exact) and
-// runs the storm's window checks (storm_watch), so a write held without an RE
-// of its window, or completed before such an RE can have reached dispatch,
-// fails as well.
-localparam int HELD_NTH = 8;  // first write of a carrier that can be held
-localparam int HELD_IN = 16;  // carrier 0 REs accepted before the first write
-localparam int HELD_LIMIT = 20000;  // cycles allowed for a wait that must end
+// ABORT BURSTS AT THE TOP LEVEL
+// Each test here gives carrier 0 eight ABORT writes back to back while its
+// first job is inside, each of which must complete in its first access-phase
+// cycle like every access but a PUSH. Every test cuts owed beats exactly
+// (abort_exact), so a beat of an aborted job that leaves later fails the
+// scoreboard.
+localparam int BURST_WRITES = 8;
+localparam int BURST_IN = 16;  // carrier 0 REs accepted before the first write
+localparam int BURST_LIMIT = 20000;  // cycles allowed for a wait that must end
 
-bit held_on = 1'b0;
-int held_wait;  // cycles the last ABORT write waited
-int held_headers[CARRIERS];  // headers accepted while it waited
-int held_out[CARRIERS];  // data beats accepted while it waited
-longint held_end;  // monitor cycle in which it completed
-longint held_out_last[CARRIERS];  // monitor cycle of the last data beat accepted
+bit burst_on = 1'b0;
+longint burst_out_last[CARRIERS];  // monitor cycle of the last data beat accepted
 
-function automatic void held_sample();
+function automatic void burst_sample();
   longint now = ($time + 5) / 10;  // the monitor's cycle count at this edge
-  bit access = psel && pwrite && int'(paddr) == tb_reg_addr("ABORT", 0);
-  bit out_data = m_tvalid && m_tready && !m_tuser[22] && int'(m_tid) < CARRIERS;
-  if (access && !penable) begin
-    held_wait = 0;
-    foreach (held_headers[c]) begin
-      held_headers[c] = 0;
-      held_out[c] = 0;
-    end
-  end
-  if (access && penable && !pready) begin
-    held_wait++;
-    if (s_tvalid && s_tready && s_tuser[1:0] == 2'd0 && int'(s_tdata[0]) < CARRIERS)
-      held_headers[int'(s_tdata[0])]++;
-    if (out_data) held_out[int'(m_tid)]++;
-  end
-  if (access && penable && pready) held_end = now;
-  if (out_data) held_out_last[int'(m_tid)] = now;
+  if (m_tvalid && m_tready && !m_tuser[22] && int'(m_tid) < CARRIERS)
+    burst_out_last[int'(m_tid)] = now;
 endfunction
 
-always @(posedge clk) if (rst_n && held_on) held_sample();
+always @(posedge clk) if (rst_n && burst_on) burst_sample();
 
-function automatic void held_start();
+function automatic void burst_start();
   abort_exact = 1'b1;
-  storm_watch = 1'b1;
-  held_on = 1'b1;
-  held_wait = 0;
-  held_end = -1;
-  foreach (held_out_last[c]) held_out_last[c] = -1;
+  burst_on = 1'b1;
+  foreach (burst_out_last[c]) burst_out_last[c] = -1;
 endfunction
 
 // Every packet draws from its own seed, so that a pass with other traffic
 // between the packets sends the same samples
-task automatic held_send(input int c, input desc_s d, input int seed, input bit noise);
+task automatic burst_send(input int c, input desc_s d, input int seed, input bit noise);
   tb_stim_seed(64'(seed));
   tb_stim_option("noise_only", noise ? 1.0 : 0.0);
   send(c, d);
 endtask
 
 // Pure noise at the largest cap keeps a job's searches long
-function automatic desc_s held_noise_desc(int symbol, int num_re);
+function automatic desc_s burst_noise_desc(int symbol, int num_re);
   desc_s d = make_desc(symbol, num_re, MAX_LAYERS, 4, 4, 4);
   d.cap = MAX_CAP;
   return d;
 endfunction
 
-task automatic held_wait_in(input int c, input int res);
+task automatic burst_wait_in(input int c, input int res);
   longint start = cycle;
   phase = $sformatf("%0d REs of carrier %0d in", res, c);
-  while (in_cycle[c].size() < res && cycle - start < longint'(HELD_LIMIT)) tick();
+  while (in_cycle[c].size() < res && cycle - start < longint'(BURST_LIMIT)) tick();
   if (in_cycle[c].size() < res)
     error($sformatf("carrier %0d: %0d REs accepted, %0d awaited", c, in_cycle[c].size(), res));
 endtask
 
-task automatic held_aborts(input int mask, input int count);
-  repeat (count) apb_write(tb_reg_addr("ABORT", 0), mask);
+// Writes back to back, each checked to complete in the cycle after its setup
+task automatic burst_aborts(input int mask, input int count);
+  repeat (count) begin
+    longint start = cycle;
+    apb_write(tb_reg_addr("ABORT", 0), mask);
+    if (cycle != start + 2)
+      error($sformatf("ABORT write of %0x started in cycle %0d completed %0d cycles later", mask,
+                      start, cycle - start));
+  end
 endtask
 
-task automatic held_finish_abort(input int mask);
+task automatic burst_finish_abort(input int mask);
   int value = mask;
   abort_wait(mask, "", value);
   apb_read_mask(tb_reg_addr("IRQ_STATUS", 0), 0, value);
@@ -4042,7 +4080,7 @@ task automatic held_finish_abort(input int mask);
       error($sformatf("carrier %0d abort-finished cause not set", c));
 endtask
 
-function automatic void held_compare(int c, beat_s reference[$], string what);
+function automatic void burst_compare(int c, beat_s reference[$], string what);
   if (reference.size() != recorded[c].size())
     error($sformatf("carrier %0d: %0d beats %s, %0d without", c, reference.size(), what,
                     recorded[c].size()));
@@ -4053,22 +4091,20 @@ function automatic void held_compare(int c, beat_s reference[$], string what);
   $display("carrier %0d: %0d beats %s compared with the run without it", c, reference.size(), what);
 endfunction
 
-// CARRIER 1 BESIDE A HELD EIGHTH ABORT OF CARRIER 0
-// Carrier 1 has four jobs queued and one in flight when carrier 0's eighth
-// ABORT write starts to wait for carrier 0's first job. No PUSH can complete
-// while PREADY is low, so carrier 1 runs on its queue alone. Its headers must
-// still take their queued descriptors, with no framing error, and its beats
-// must still leave. After the wait QUEUE must read as the model's, and below
-// its value before it. The second pass leaves the aborts out, and carrier 1
-// must give the same beats and every packet in both.
+// CARRIER 1 QUEUED BESIDE EIGHT ABORTS OF CARRIER 0
+// Carrier 1 has four jobs queued and one in flight when carrier 0's first job
+// is aborted eight times. A PUSH of each carrier follows the writes at once.
+// Carrier 1's headers must take their queued descriptors with no framing
+// error, and its beats must match a second pass without the aborts, every
+// packet whole.
 localparam int OTHER_JOBS = 6;
 
-task automatic held_other_pass(input bit aborts);
+task automatic other_queue_pass(input bit aborts);
   int other = CARRIERS - 1;
   int queued, after, value;
   int sizes[$];
   desc_s jobs[OTHER_JOBS];
-  desc_s first = held_noise_desc(0, 96);
+  desc_s first = burst_noise_desc(0, 96);
   desc_s next = make_desc(9, 16, 1, 2, 4, 4);
   phase = aborts ? "pass with aborts" : "pass without aborts";
   set_sink(90);
@@ -4079,39 +4115,28 @@ task automatic held_other_pass(input bit aborts);
   end
   for (int k = 0; k < OTHER_JOBS - 1; k++) push_ok(other, jobs[k]);
   push_ok(0, first);
-  held_send(other, jobs[0], 100, 1'b0);
-  held_send(0, first, 200, 1'b1);
-  for (int k = 1; k < OTHER_JOBS - 1; k++) held_send(other, jobs[k], 100 + k, 1'b0);
+  burst_send(other, jobs[0], 100, 1'b0);
+  burst_send(0, first, 200, 1'b1);
+  for (int k = 1; k < OTHER_JOBS - 1; k++) burst_send(other, jobs[k], 100 + k, 1'b0);
   src_enable = 1'b1;
-  held_wait_in(0, HELD_IN);
+  burst_wait_in(0, BURST_IN);
 
   if (aborts) begin
-    held_aborts(1, HELD_NTH - 1);
     apb_read_mask(tb_reg_addr("QUEUE", other), -1, queued);
     if (queued < 2)
-      error($sformatf("carrier %0d QUEUE %0d before the eighth write, 2 or more wanted", other,
-                      queued));
-    held_aborts(1, 1);
+      error($sformatf("carrier %0d QUEUE %0d before the writes, 2 or more wanted", other, queued));
+    burst_aborts(1, BURST_WRITES);
     apb_read_mask(tb_reg_addr("QUEUE", other), -1, after);
-    $display(
-        "eighth ABORT write held %0d cycles: carrier %0d took %0d headers and sent %0d beats, QUEUE %0d before and %0d after",
-        held_wait, other, held_headers[other], held_out[other], queued, after);
-    if (held_wait == 0) error("the eighth ABORT write of carrier 0 was not held");
-    if (held_headers[other] == 0)
-      error($sformatf("no header of carrier %0d accepted while the write was held", other));
-    if (held_out[other] == 0)
-      error($sformatf("no beat of carrier %0d left while the write was held", other));
-    if (after >= queued)
-      error($sformatf("carrier %0d QUEUE %0d after the held write, %0d before it", other, after,
-                      queued));
-    held_finish_abort(1);
+    $display("carrier %0d QUEUE %0d before the %0d ABORT writes and %0d after", other, queued,
+             BURST_WRITES, after);
   end
 
-  // Pushes after the wait are used as usual
+  // Pushes right after the writes
   push_ok(other, jobs[OTHER_JOBS-1]);
-  held_send(other, jobs[OTHER_JOBS-1], 100 + OTHER_JOBS - 1, 1'b0);
   push_ok(0, next);
-  held_send(0, next, 300, 1'b0);
+  burst_send(other, jobs[OTHER_JOBS-1], 100 + OTHER_JOBS - 1, 1'b0);
+  burst_send(0, next, 300, 1'b0);
+  if (aborts) burst_finish_abort(1);
   drain();
   check_all_sizes(other, sizes);
   if (aborts) check_last_sizes(0, '{packet_bytes_of(next)});
@@ -4120,49 +4145,48 @@ task automatic held_other_pass(input bit aborts);
   if (value != 0) error($sformatf("carrier %0d CNT_FRAMING %0d, expected 0", other, value));
 endtask
 
-task automatic test_abort_held_other();
+task automatic test_abort_other_queue();
   int other = CARRIERS - 1;
   beat_s reference[$];
   if (CARRIERS < 2) begin
-    error("abort_held_other needs the two-carrier build");
+    error("abort_other_queue needs the two-carrier build");
     return;
   end
-  held_start();
+  burst_start();
   record_beats = 1'b1;
-  held_other_pass(1'b1);
+  other_queue_pass(1'b1);
   final_checks();
   reference = recorded[other];
   reset_dut(4);
   recorded[other].delete();
-  held_other_pass(1'b0);
-  held_compare(other, reference, "beside the held write");
+  other_queue_pass(1'b0);
+  burst_compare(other, reference, "beside the aborts");
 endtask
 
-// RESET DURING A HELD ABORT WRITE
-// Carrier 0's eighth ABORT write waits for its first job, with a rejected
-// push counted, a descriptor queued behind the seventh write and, in the large
+// RESET IN THE ACCESS PHASE OF AN ABORT WRITE
+// Carrier 0's first job is inside after seven ABORT writes, with a push
+// rejected, a descriptor queued behind the seventh write and, in the large
 // build, carrier 1 jobs queued and in flight with its output packet open.
-// Reset comes once the write has waited HELD_RESET_AT cycles, so the write
-// never completes and no abort beat may close carrier 1's packet. The write is given
-// again in the first cycle after reset and must complete in the next cycle.
-// Then every register must read its reset value (cause 6 of that write
-// apart), nothing of the old jobs may leave, and the writes must count from
-// reset again: writes 2 to 8 of a new job's run are not held, and the ninth,
-// the first whose window holds that job's header, waits for it.
-localparam int HELD_RESET_AT = 8;
-localparam int HELD_QUIET = 2000;  // cycles with the sink open and no job
+// Reset comes in the access phase of the eighth write, so the write never
+// completes and no abort beat may close carrier 1's packet. The write is
+// given again in the first cycle after reset and must complete in the next
+// cycle. Then every register must read its reset value (cause 6 of that
+// write apart) and nothing of the old jobs may leave. A new job is then
+// aborted eight times in a row like the first, and the job after it must
+// leave whole.
+localparam int RESET_QUIET = 2000;  // cycles with the sink open and no job
 
-task automatic test_abort_held_reset();
+task automatic test_abort_reset_write();
   string counters[5] = '{"CNT_REJECT", "CNT_FRAMING", "CNT_SAT", "CNT_RANK", "CNT_CAP"};
   string staging[4] = '{"DESC0", "DESC1", "DESC2", "PUSH_STATUS"};
   int other = CARRIERS - 1;
   int value, status;
   longint done, start;
   desc_s jobs[3];
-  desc_s first = held_noise_desc(0, 64);
-  desc_s second = held_noise_desc(1, 64);
+  desc_s first = burst_noise_desc(0, 64);
+  desc_s second = burst_noise_desc(1, 64);
   desc_s last = make_desc(2, 16, 1, 2, 4, 4);
-  held_start();
+  burst_start();
   apb_write(tb_reg_addr("IRQ_ENABLE", 0), -1);
   push(0, make_desc(14, 16, 1, 2, 4, 4), status);
   set_sink(80);
@@ -4173,52 +4197,43 @@ task automatic test_abort_held_reset();
       jobs[k] = make_desc(k, 192, MAX_LAYERS, 4, 4, 4);
       push_ok(other, jobs[k]);
     end
-    held_send(other, jobs[0], 100, 1'b0);
+    burst_send(other, jobs[0], 100, 1'b0);
     phase = "carrier 1 output open";
     start = cycle;
-    while (out_beats[other] == 0 && cycle - start < longint'(HELD_LIMIT)) tick();
+    while (out_beats[other] == 0 && cycle - start < longint'(BURST_LIMIT)) tick();
   end
 
   push_ok(0, first);
-  held_send(0, first, 200, 1'b1);
-  if (CARRIERS > 1) held_send(other, jobs[1], 101, 1'b0);
-  held_wait_in(0, HELD_IN);
-  held_aborts(1, HELD_NTH - 1);
+  burst_send(0, first, 200, 1'b1);
+  if (CARRIERS > 1) burst_send(other, jobs[1], 101, 1'b0);
+  burst_wait_in(0, BURST_IN);
+  burst_aborts(1, BURST_WRITES - 1);
   push_ok(0, make_desc(5, 16, 1, 2, 4, 4));
   if (!irq) error("o_irq low with causes set and enabled before the reset");
+  if (CARRIERS > 1 && !out_open[other])
+    error($sformatf("carrier %0d output packet not open at the reset", other));
 
-  // The eighth write waits, then reset
+  // The eighth write, with reset low from the end of its setup phase
   done = apb_done_count;
   fork
     apb_write(tb_reg_addr("ABORT", 0), 1);
   join_none
-  phase = "eighth ABORT write waiting";
-  start = cycle;
-  while (apb_done_count == done && held_wait < HELD_RESET_AT && cycle - start < 1000) tick();
-  if (held_wait < HELD_RESET_AT)
-    error($sformatf("the eighth ABORT write waited %0d cycles and %s, so the reset missed it",
-                    held_wait, apb_done_count == done ? "was still on the bus" : "completed"));
-  if (CARRIERS > 1 && !out_open[other])
-    error($sformatf("carrier %0d output packet not open at the reset", other));
   reset_request = 4;
   tick();
   tb_src_clear();
   src_have = 1'b0;
   tick();
   if (rst_n) error("reset not asserted");
-  if (apb_done_count != done) error("the eighth ABORT write completed before the reset");
-  $display("reset after the eighth ABORT write waited %0d cycles", held_wait);
+  if (apb_done_count != done) error("the eighth ABORT write completed with reset in its access phase");
   while (!rst_n || reset_request > 0) tick();
 
   // First cycle after reset
-  apb_no_wait = 1'b1;
   start = cycle;
   apb_write(tb_reg_addr("ABORT", 0), 1);
   if (cycle != start + 2)
     error($sformatf("ABORT write started in the first cycle after reset completed %0d cycles later",
                     cycle - start));
-  apb_no_wait = 1'b0;
-  held_finish_abort(1);
+  burst_finish_abort(1);
 
   // Registers as reset leaves them
   for (int c = 0; c < CARRIERS; c++) begin
@@ -4249,112 +4264,98 @@ task automatic test_abort_held_reset();
 
   // Nothing of the old jobs leaves
   set_sink(100);
-  wait_cycles(HELD_QUIET);
+  wait_cycles(RESET_QUIET);
   for (int c = 0; c < CARRIERS; c++)
     if (out_beats[c] != 0)
       error($sformatf("carrier %0d sent %0d beats after the reset", c, out_beats[c]));
 
-  // Writes counted from reset
+  // A new job aborted as the first
   push_ok(0, second);
-  held_send(0, second, 201, 1'b1);
-  held_wait_in(0, HELD_IN);
-  for (int n = 2; n <= HELD_NTH + 1; n++) begin
-    held_aborts(1, 1);
-    if (n == HELD_NTH && held_wait != 0)
-      error($sformatf("ABORT write %0d since reset held %0d cycles, with no header before write 1",
-                      n, held_wait));
-  end
-  $display("ABORT write %0d since reset held %0d cycles", HELD_NTH + 1, held_wait);
-  if (held_wait == 0)
-    error($sformatf("ABORT write %0d since reset not held, with REs of the job after write 1 inside",
-                    HELD_NTH + 1));
-  held_finish_abort(1);
+  burst_send(0, second, 201, 1'b1);
+  burst_wait_in(0, BURST_IN);
+  burst_aborts(1, BURST_WRITES);
+  burst_finish_abort(1);
   push_ok(0, last);
-  held_send(0, last, 202, 1'b0);
+  burst_send(0, last, 202, 1'b0);
   drain();
-  check_last_sizes(0, '{packet_bytes_of(last)});
+  check_all_sizes(0, '{packet_bytes_of(last)});
 endtask
 
-// HELD WRITE AND A BEAT PRESENTED UNDER BACKPRESSURE
+// EIGHT ABORTS WITH A BEAT PRESENTED UNDER BACKPRESSURE
 // Carrier 0's first job has one beat presented and the rest of its REs
-// finished when the sink stops. The beat carries whole REs whose header came
-// before the first ABORT write, but a presented beat leaves as it is whatever
-// the abort count, so it must not hold the eighth write. That write completes
-// while the sink still stalls, ABORT reads 1 until the beat and the abort beat
-// have gone, and a new job comes out whole.
+// finished when the sink stops. The eight writes complete while the sink
+// still stalls, and the presented beat stays on the bus as it is. ABORT reads
+// 1 until the beat and the abort beat have gone, and a new job comes out
+// whole.
 localparam int SINK_SETTLE = 2000;  // cycles for every RE of the job to finish
 localparam int SINK_HOLD = 300;
-localparam int HELD_RELEASE = 3;
 
-task automatic test_abort_held_sink();
+task automatic test_abort_presented_beat();
   desc_s first = make_desc(0, 64, 1, 2, 2, 4);
   desc_s next = make_desc(1, 16, 1, 2, 4, 4);
   longint done, start;
   int value;
-  held_start();
+  burst_start();
   sink_hold = 1'b1;
   push_ok(0, first);
-  held_send(0, first, 200, 1'b0);
+  burst_send(0, first, 200, 1'b0);
   phase = "first beat presented";
   start = cycle;
-  while (!(m_tvalid && m_tid == 0) && cycle - start < longint'(HELD_LIMIT)) tick();
+  while (!(m_tvalid && m_tid == 0) && cycle - start < longint'(BURST_LIMIT)) tick();
   if (!m_tvalid) error("no beat of carrier 0 presented");
   wait_cycles(SINK_SETTLE);
-  held_aborts(1, HELD_NTH - 1);
+  burst_aborts(1, BURST_WRITES);
+  if (!m_tvalid || m_tid != 0) error("the presented beat of carrier 0 left while the sink stalls");
   apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
   if (!value[0]) error("ABORT reads 0 while the presented beat is held by the sink");
 
-  held_aborts(1, 1);
-  if (held_wait > HELD_RELEASE)
-    error($sformatf("the eighth ABORT write waited %0d cycles on a presented beat", held_wait));
-  if (!m_tvalid || m_tid != 0) error("the presented beat of carrier 0 left while the sink stalls");
-  apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
-  if (!value[0]) error("ABORT reads 0 after the eighth write while the presented beat is held");
-
   wait_cycles(SINK_HOLD);
+  apb_read_mask(tb_reg_addr("ABORT", 0), 0, value);
+  if (!value[0]) error("ABORT reads 0 after the sink stalled on the presented beat");
   done = cycle;
   sink_hold = 1'b0;
   set_sink(100);
-  while (held_out_last[0] < done && cycle - done < 100) tick();
-  $display("eighth ABORT write held %0d cycles, completed in cycle %0d, presented beat accepted in cycle %0d",
-           held_wait, held_end, held_out_last[0]);
-  if (held_out_last[0] < done) error("the presented beat never left");
-  held_finish_abort(1);
+  while (burst_out_last[0] < done && cycle - done < 100) tick();
+  $display("presented beat accepted in cycle %0d, %0d cycles after the sink returned",
+           burst_out_last[0], burst_out_last[0] - done);
+  if (burst_out_last[0] < done) error("the presented beat never left");
+  burst_finish_abort(1);
 
   push_ok(0, next);
-  held_send(0, next, 201, 1'b0);
+  burst_send(0, next, 201, 1'b0);
   drain();
   if (abort_beats[0] != 1) error($sformatf("%0d abort beats, expected 1", abort_beats[0]));
   check_last_sizes(0, '{packet_bytes_of(next)});
 endtask
 
-// HELD WRITE BEHIND THE OTHER CARRIER
+// EIGHT ABORTS OF REs BEHIND THE OTHER CARRIER'S
 // With the sink stopped, carrier 1 sends more REs than its reorder slots and
 // dispatch queue hold (128 and 96 + 3), then carrier 0 sends a job. The front
 // end passes REs in arrival order, so carrier 0's REs wait behind carrier 1's
-// and stay in the block while the sink is stopped. Carrier 0's eighth ABORT
-// write must wait as long, and complete once the sink returns. Carrier 1 must
-// keep sending during the rest of the wait and give its whole packet.
+// and stay in the front end while the sink is stopped. The eight writes come
+// then, and the sink returns BEHIND_HOLD cycles after the first. Carrier 1
+// must give its whole packet, nothing of carrier 0's job may leave, and a new
+// job of carrier 0 follows whole.
 localparam int BEHIND_RE = 320;
 localparam int BEHIND_SETTLE = 400;
 localparam int BEHIND_HOLD = 600;
 
-task automatic test_abort_held_behind();
+task automatic test_abort_behind_other();
   int other = CARRIERS - 1;
   desc_s front = make_desc(0, BEHIND_RE, MAX_LAYERS, 4, 4, 4);
   desc_s first = make_desc(0, 32, 1, 2, 2, 4);
   desc_s next = make_desc(1, 16, 1, 2, 4, 4);
-  longint done, start;
+  longint start;
   if (CARRIERS < 2) begin
-    error("abort_held_behind needs the two-carrier build");
+    error("abort_behind_other needs the two-carrier build");
     return;
   end
-  held_start();
+  burst_start();
   sink_hold = 1'b1;
   push_ok(other, front);
   push_ok(0, first);
-  held_send(other, front, 100, 1'b0);
-  held_send(0, first, 200, 1'b0);
+  burst_send(other, front, 100, 1'b0);
+  burst_send(0, first, 200, 1'b0);
   phase = "input behind a stopped sink";
   start = cycle;
   while ((tb_src_pending() > 0 || src_have) && cycle - start < 5000) tick();
@@ -4362,53 +4363,43 @@ task automatic test_abort_held_behind();
     error($sformatf("carrier 0: %0d of %0d REs accepted with the sink stopped",
                     in_cycle[0].size(), first.num_re));
   wait_cycles(BEHIND_SETTLE);
-  held_aborts(1, HELD_NTH - 1);
-
-  done = apb_done_count;
   fork
-    held_aborts(1, 1);
     begin
       wait_cycles(BEHIND_HOLD);
-      if (apb_done_count != done)
-        error($sformatf(
-              "the eighth ABORT write completed in cycle %0d, with the sink stopped and REs of carrier 0 behind carrier %0d's",
-              held_end, other));
       sink_hold = 1'b0;
       set_sink(100);
     end
-  join
-  $display("eighth ABORT write held %0d cycles, carrier %0d sent %0d beats in them", held_wait,
-           other, held_out[other]);
-  if (held_out[other] == 0)
-    error($sformatf("no beat of carrier %0d left while the write waited", other));
-  held_finish_abort(1);
+  join_none
+  burst_aborts(1, BURST_WRITES);
+  wait (!sink_hold);
+  burst_finish_abort(1);
 
   push_ok(0, next);
-  held_send(0, next, 201, 1'b0);
+  burst_send(0, next, 201, 1'b0);
   drain();
   check_all_sizes(other, '{packet_bytes_of(front)});
-  check_last_sizes(0, '{packet_bytes_of(next)});
+  check_all_sizes(0, '{packet_bytes_of(next)});
 endtask
 
-// HELD WRITE OF BOTH CARRIERS
-// The write names both carriers. It is carrier 0's eighth, which waits for
-// carrier 0's first job, and carrier 1's first, which is never held. Until the
-// write completes carrier 1 is not aborted: its beats keep leaving and a
-// header accepted during the wait takes its descriptor. The write then aborts
-// both in its completion cycle, so that header's packet is dropped with no
-// framing error, and no beat owed by either carrier leaves except one on the
-// bus. Both carriers then take new jobs.
-task automatic test_abort_held_both();
+// ONE WRITE ABORTING BOTH CARRIERS AFTER SEVEN OF ONE
+// Carrier 0's first job is inside and carrier 1 has one job in flight and one
+// queued, with its output started. Seven writes abort carrier 0, and the
+// eighth names both carriers and aborts both in its cycle. Carrier 1's queue
+// is then empty, its packets are cut with no framing error, and no beat owed
+// by either carrier leaves except one on the bus. Both carriers then take new
+// jobs.
+task automatic test_abort_both_eighth();
   int other = CARRIERS - 1;
   int value;
-  desc_s first = held_noise_desc(0, 64);
+  longint start;
+  desc_s first = burst_noise_desc(0, 64);
   desc_s jobs[2];
   desc_s next = make_desc(9, 16, 1, 2, 4, 4);
   if (CARRIERS < 2) begin
-    error("abort_held_both needs the two-carrier build");
+    error("abort_both_eighth needs the two-carrier build");
     return;
   end
-  held_start();
+  burst_start();
   set_sink(90);
   src_enable = 1'b0;
   for (int k = 0; k < 2; k++) begin
@@ -4416,27 +4407,24 @@ task automatic test_abort_held_both();
     push_ok(other, jobs[k]);
   end
   push_ok(0, first);
-  held_send(other, jobs[0], 100, 1'b0);
-  held_send(0, first, 200, 1'b1);
-  held_send(other, jobs[1], 101, 1'b0);
+  burst_send(other, jobs[0], 100, 1'b0);
+  burst_send(0, first, 200, 1'b1);
+  burst_send(other, jobs[1], 101, 1'b0);
   src_enable = 1'b1;
-  held_wait_in(0, HELD_IN);
-  held_aborts(1, HELD_NTH - 1);
-  held_aborts(3, 1);
-  $display("ABORT write of both carriers held %0d cycles: carrier %0d took %0d headers and sent %0d beats",
-           held_wait, other, held_headers[other], held_out[other]);
-  if (held_wait == 0) error("the write of both carriers, carrier 0's eighth, was not held");
-  if (held_headers[other] == 0)
-    error($sformatf("no header of carrier %0d accepted while the write was held", other));
-  if (held_out[other] == 0)
-    error($sformatf("no beat of carrier %0d left while the write was held", other));
+  burst_wait_in(0, BURST_IN);
+  burst_aborts(1, BURST_WRITES - 1);
+  phase = "carrier 1 output started";
+  start = cycle;
+  while (out_beats[other] == 0 && cycle - start < longint'(BURST_LIMIT)) tick();
+  if (out_beats[other] == 0) error($sformatf("no beat of carrier %0d before the eighth write", other));
+  burst_aborts(3, 1);
   apb_read_mask(tb_reg_addr("QUEUE", other), -1, value);
   if (value != 0) error($sformatf("carrier %0d QUEUE %0d after the write", other, value));
-  held_finish_abort(3);
+  burst_finish_abort(3);
 
   for (int c = 0; c < CARRIERS; c++) begin
     push_ok(c, next);
-    held_send(c, next, 300 + c, 1'b0);
+    burst_send(c, next, 300 + c, 1'b0);
   end
   drain();
   for (int c = 0; c < CARRIERS; c++) begin
@@ -4516,11 +4504,12 @@ task automatic run_test(input string name);
     "irc_sat_unused": test_irc_sat_unused();
     "irc_sat_off": test_irc_sat_off();
     "irc_sat_wide": test_irc_sat_wide();
-    "abort_held_other": test_abort_held_other();
-    "abort_held_reset": test_abort_held_reset();
-    "abort_held_sink": test_abort_held_sink();
-    "abort_held_behind": test_abort_held_behind();
-    "abort_held_both": test_abort_held_both();
+    "abort_other_push": test_abort_other_push();
+    "abort_other_queue": test_abort_other_queue();
+    "abort_reset_write": test_abort_reset_write();
+    "abort_presented_beat": test_abort_presented_beat();
+    "abort_behind_other": test_abort_behind_other();
+    "abort_both_eighth": test_abort_both_eighth();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -1,4 +1,4 @@
-// APB4 registers, descriptor checks and queues, abort epochs, counters and interrupt.
+// APB4 registers, descriptor checks and queues, abort, counters and interrupt.
 module tbr_cmd
   import tbr_pkg::*;
 (
@@ -18,23 +18,18 @@ module tbr_cmd
     output logic                  o_pslverr,
 
     // DESCRIPTOR QUEUES AND ABORT
-    output desc_view_t [NUM_CARRIERS-1:0]              o_desc_view,
-    input  logic       [NUM_CARRIERS-1:0]              i_desc_pop,
-    output logic       [NUM_CARRIERS-1:0][EPOCH_W-1:0] o_epoch,
-    output logic       [NUM_CARRIERS-1:0]              o_abort,
-    input  logic       [NUM_CARRIERS-1:0]              i_ing_abort_done,
-    input  logic       [NUM_CARRIERS-1:0]              i_egr_abort_done,
+    output desc_view_t [NUM_CARRIERS-1:0] o_desc_view,
+    input  logic       [NUM_CARRIERS-1:0] i_desc_pop,
+    output logic       [NUM_CARRIERS-1:0] o_abort,
+    input  logic       [NUM_CARRIERS-1:0] i_ing_abort_done,
+    input  logic       [NUM_CARRIERS-1:0] i_egr_abort_done,
 
-    // EPOCHS IN USE
-    input logic       [            1:0] i_rec_count,
-    input logic       [  CAR_IDX_W-1:0] i_rec_carrier,
-    input logic       [    EPOCH_W-1:0] i_rec_epoch,
-    input logic                         i_lat_take,
-    input logic       [  CAR_IDX_W-1:0] i_lat_carrier,
-    input logic       [    EPOCH_W-1:0] i_lat_epoch,
-    input epoch_set_t                   i_disp_held,
-    input epoch_set_t [NUM_ENGINES-1:0] i_srch_held,
-    input epoch_set_t                   i_llr_held,
+    // RECORDS IN FLIGHT
+    input  logic [             1:0] i_rec_count,
+    input  logic [   CAR_IDX_W-1:0] i_rec_carrier,
+    input  logic                    i_lat_take,
+    input  logic [   CAR_IDX_W-1:0] i_lat_carrier,
+    output logic [NUM_CARRIERS-1:0] o_lat_drop,
 
     // EVENTS
     input  logic    [NUM_CARRIERS-1:0] i_framing_inc,
@@ -133,7 +128,6 @@ module tbr_cmd
   logic [NUM_CARRIERS-1:0] car_hit_r;
   logic write_r;
   logic write_bytes_r;  // write with a PSTRB bit set
-  logic [NUM_CARRIERS-1:0] abort_req_r;
   logic [NUM_CARRIERS-1:0] abort_fire_r;  // the ABORT write completes next cycle
   logic [PUSH_CNT_W-1:0] push_cnt_r;
   desc_t push_desc_r;
@@ -147,12 +141,8 @@ module tbr_cmd
   logic capture;
   logic access;
   logic is_push;
-  logic is_abort;
   logic push_ready;
   logic [NUM_CARRIERS-1:0] addr_abort;
-  logic [NUM_CARRIERS-1:0] abort_bits;
-  logic abort_blocked;
-  logic [NUM_CARRIERS-1:0] abort_fire_nxt;
   logic complete;
   logic reg_write;
   logic [APB_DATA_W-1:0] strobe_mask;
@@ -172,7 +162,6 @@ module tbr_cmd
   logic [NUM_CARRIERS-1:0][QCOUNT_W-1:0] count_r;
   logic [NUM_CARRIERS-1:0][QCOUNT_W-1:0] queue_count;  // entries not yet claimed by a header
   logic [NUM_CARRIERS-1:0] job_r;
-  logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_r;
   reject_e [NUM_CARRIERS-1:0] push_status_r;
   logic [NUM_CARRIERS-1:0] abort_busy_r;
   logic [NUM_CARRIERS-1:0] ing_seen_r;
@@ -188,9 +177,6 @@ module tbr_cmd
   logic irq_r;
 
   logic [NUM_CARRIERS-1:0] abort_finish;
-  epoch_set_t flight_held;
-  epoch_set_t held;
-  logic [NUM_CARRIERS-1:0] target_held;
   logic [APB_DATA_W-1:0] irq_set;
 
   // ADDRESS DECODE
@@ -243,9 +229,8 @@ module tbr_cmd
   assign capture     = i_psel && !pending_r;
   assign access      = i_psel && i_penable && pending_r;
   assign is_push     = write_bytes_r && (sel_r == SEL_PUSH);
-  assign is_abort    = abort_req_r != '0;
   assign push_ready  = !is_push || push_cnt_r == PUSH_CNT_W'(PUSH_WAIT);
-  assign complete    = i_rst_n && access && (is_abort ? abort_fire_r != '0 : push_ready);
+  assign complete    = i_rst_n && access && push_ready;
   assign reg_write   = complete && write_bytes_r;
   assign o_pready    = complete;
   assign o_pslverr   = complete && (sel_r == SEL_NONE);
@@ -259,69 +244,45 @@ module tbr_cmd
       car_hit_r     <= '0;
       write_r       <= 1'b0;
       write_bytes_r <= 1'b0;
-      abort_req_r   <= '0;
     end else if (capture) begin
       pending_r     <= 1'b1;
       sel_r         <= addr_sel;
       car_hit_r     <= addr_car;
       write_r       <= i_pwrite;
       write_bytes_r <= i_pwrite && i_pstrb != '0;
-      abort_req_r   <= addr_abort;
     end else if (complete || !i_psel) begin
-      pending_r   <= 1'b0;
-      abort_req_r <= '0;
+      pending_r <= 1'b0;
     end
   end
 
   // ABORT WRITE
-  // The completion of an ABORT write is decided a cycle ahead, in the setup
-  // phase or in a held access cycle, so o_abort leaves from a register. The
-  // write is held while the epoch it moves a carrier to is still carried by
-  // a record of that carrier.
+  // The abort bits are registered in the setup phase, so o_abort leaves from
+  // a register in the first access cycle, which is also the completing one.
+  // APB4 keeps the address, data and strobes stable from the setup phase on.
   assign addr_abort = (i_pwrite && addr_sel == SEL_ABORT && i_pstrb[0]) ?
       i_pwdata[NUM_CARRIERS-1:0] : '0;
-  assign abort_bits = capture ? addr_abort : abort_req_r;
-  assign abort_blocked = (abort_bits & target_held) != '0;
-
-  always_comb begin
-    abort_fire_nxt = '0;
-    if ((capture || (access && abort_fire_r == '0)) && !abort_blocked) begin
-      abort_fire_nxt = abort_bits;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       abort_fire_r <= '0;
     end else begin
-      abort_fire_r <= abort_fire_nxt;
+      abort_fire_r <= capture ? addr_abort : '0;
     end
   end
 
   assign o_abort = abort_fire_r;
 
-  // EPOCHS IN USE
+  // RECORDS IN FLIGHT
   tbr_cmd_flight u_flight (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_abort      (abort_fire_r),
       .i_rec_count  (i_rec_count),
       .i_rec_carrier(i_rec_carrier),
-      .i_rec_epoch  (i_rec_epoch),
       .i_lat_take   (i_lat_take),
       .i_lat_carrier(i_lat_carrier),
-      .i_lat_epoch  (i_lat_epoch),
-      .o_held_epochs(flight_held)
+      .o_lat_drop   (o_lat_drop)
   );
-
-  always_comb begin
-    held = flight_held | i_disp_held | i_llr_held;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      held = held | i_srch_held[e];
-    end
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      target_held[c] = held[c][EPOCH_W'(epoch_r[c]+1'b1)];
-    end
-  end
 
   // PUSH CHECKS
   // The remainder of num_re by group is formed one bit a cycle while PREADY
@@ -406,11 +367,9 @@ module tbr_cmd
       if (!i_rst_n) begin
         count_r[c] <= '0;
         job_r[c]   <= 1'b0;
-        epoch_r[c] <= '0;
       end else begin
         if (o_abort[c]) begin
           count_r[c] <= '0;
-          epoch_r[c] <= epoch_r[c] + 1'b1;
         end else begin
           count_r[c] <= count_r[c] + QCOUNT_W'(push_queue[c]) - QCOUNT_W'(i_desc_pop[c]);
         end
@@ -437,8 +396,6 @@ module tbr_cmd
       o_desc_view[c].entry = entry_r[c];
       o_desc_view[c].job   = job_r[c];
     end
-
-    assign o_epoch[c] = epoch_r[c];
   end
 
   // STAGING AND STATUS REGISTERS
@@ -651,24 +608,10 @@ module tbr_cmd
   logic [4:0] wait_cnt_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !(i_psel && i_penable) || o_pready || is_abort) begin
+    if (!i_rst_n || !(i_psel && i_penable) || o_pready) begin
       wait_cnt_r <= '0;
     end else if (wait_cnt_r != '1) begin
       wait_cnt_r <= wait_cnt_r + 1'b1;
-    end
-  end
-
-  // Epochs of the two cycles before
-  logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_d1_r;
-  logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_d2_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      epoch_d1_r <= '0;
-      epoch_d2_r <= '0;
-    end else begin
-      epoch_d1_r <= epoch_r;
-      epoch_d2_r <= epoch_d1_r;
     end
   end
 
@@ -678,14 +621,10 @@ module tbr_cmd
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
   a_single_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access && !is_push && !is_abort |-> o_pready);
+    i_psel && !i_penable ##1 i_psel && i_penable && !(write_bytes_r && sel_r == SEL_PUSH)
+      |-> o_pready);
   a_abort_completes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort != '0 |-> o_pready);
-  a_abort_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access && is_abort && !o_pready |-> $past(
-      abort_blocked
-  ));
   a_push_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_cnt_r < 5'd16);
   a_build_value :
@@ -702,13 +641,6 @@ module tbr_cmd
       push_queue[c] |-> queue_count[c] < QCOUNT_W'(DESC_DEPTH));
     a_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop[c] |-> count_r[c] != '0);
-    a_epoch_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_abort[c] |-> !target_held[c] ##1 !held[c][epoch_r[c]]);
-    a_rec_epoch :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rec_count != '0 && i_rec_carrier == CAR_IDX_W'(c) |->
-        i_rec_epoch == epoch_r[c] || i_rec_epoch == epoch_d1_r[c] || i_rec_epoch == epoch_d2_r[c]);
   end
 `endif
 

@@ -3,8 +3,9 @@ small
 large
 
 [options]
-# Both builds at their own sizes (8-entry queues, 32-bit counters, 9-bit record
-# counts and 3-bit epochs). The induction closes at depth 15 and not at 14.
+# Both builds at their own sizes (8-entry queues, 32-bit counters and 9-bit
+# record counts). The induction closes at depth 15 and not at 14, because of
+# the push wait.
 mode prove
 depth 15
 

@@ -3,8 +3,8 @@ small
 large
 
 [options]
-# Both builds at their own sizes (9-bit counts, 8 epochs). With the harness's
-# own count beside it, the design's count is 1-inductive.
+# Both builds at their own sizes (9-bit counts). With the harness's own count
+# and the followed record beside it, the design's counts are 1-inductive.
 mode prove
 depth 2
 

@@ -25,7 +25,6 @@ module tbr_fv_cmd_check
     input logic       [NUM_CARRIERS-1:0]               addr_car,
     input logic                                        write_r,
     input logic                                        write_bytes_r,
-    input logic       [NUM_CARRIERS-1:0]               abort_req_r,
     input logic       [NUM_CARRIERS-1:0]               abort_fire_r,
     input logic       [NUM_CARRIERS-1:0]               addr_abort
 );
@@ -122,25 +121,21 @@ module tbr_fv_cmd_check
   end
 
   // PUSH WAIT AND ABORT WRITE
-  // A held ABORT write can outlast the induction depth, so the decode of a
-  // pending transfer is tied to the stable APB inputs.
+  // The decode of a pending transfer is tied to the stable APB inputs, and
+  // the abort bits are set only in the first access cycle of their write.
   logic decode_ok;
-  logic abort_req_ok;
   logic abort_fire_ok;
 
   assign decode_ok = !(pending_r && i_psel) || (sel_match && car_hit_r == addr_car &&
       write_r == i_pwrite && write_bytes_r == (i_pwrite && i_pstrb != '0));
-  assign abort_req_ok = !(pending_r && i_psel) || abort_req_r == addr_abort;
   assign abort_fire_ok = abort_fire_r == '0 ||
-      (pending_r && i_psel && i_penable && abort_fire_r == abort_req_r);
+      (pending_r && i_psel && i_penable && abort_fire_r == addr_abort);
 
 `ifdef FORMAL
   a_cmd_push_count :
   assert property (@(posedge i_clk) !i_rst_n || push_cnt_r <= PUSH_CNT_W'(PUSH_WAIT));
   a_cmd_decode :
   assert property (@(posedge i_clk) !i_rst_n || decode_ok);
-  a_cmd_abort_req :
-  assert property (@(posedge i_clk) !i_rst_n || abort_req_ok);
   a_cmd_abort_fire :
   assert property (@(posedge i_clk) !i_rst_n || abort_fire_ok);
 `else
@@ -148,8 +143,6 @@ module tbr_fv_cmd_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_cnt_r <= PUSH_CNT_W'(PUSH_WAIT));
   a_cmd_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decode_ok);
-  a_cmd_abort_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_req_ok);
   a_cmd_abort_fire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_fire_ok);
 `endif

@@ -87,14 +87,12 @@ module tbr_fv_tb;
   logic       [NUM_CARRIERS-1:0] cmd_framing;
   logic                          cmd_block_framing;
   events_t    [NUM_CARRIERS-1:0] cmd_events;
-  epoch_set_t [NUM_ENGINES+1:0]  cmd_held;  // tbr_disp, tbr_llr and the engines
-  logic       [NUM_CARRIERS-1:0][EPOCH_W-1:0] cmd_epoch_prev;
   int                            cmd_pops = 0;
   int                            cmd_sat_holds = 0;
   int                            cmd_sat_clears = 0;
 
-  // ABORT writes come in a burst once in every 5,000 cycles, while records
-  // wait, so that the epoch comes round onto records still counted.
+  // ABORT writes come in a burst once in every 5,000 cycles, while takes
+  // wait, so that an abort reloads a drop count that is not yet zero.
   logic abort_burst;
 
   assign abort_burst = cycle % 5000 >= 3000 && cycle % 5000 < 3200;
@@ -179,23 +177,6 @@ module tbr_fv_tb;
     end
   end
 
-  // Held epochs of each unit fade at random, and new ones are those of the
-  // cycle before.
-  always @(posedge clk) begin
-    cmd_epoch_prev <= rst_n ? u_cmd.epoch : '0;
-  end
-
-  always @(negedge clk) begin
-    for (int u = 0; u < NUM_ENGINES + 2; u++) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        for (int e = 0; e < EPOCHS; e++) begin
-          cmd_held[u][c][e] = rst_n && ((cmd_held[u][c][e] && $urandom_range(15) != 0) ||
-              (EPOCH_W'(e) == cmd_epoch_prev[c] && $urandom_range(15) == 0));
-        end
-      end
-    end
-  end
-
   always @(negedge clk) begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       desc_pop[c] = rst_n && u_cmd.desc_view[c].valid[0] && ($urandom_range(19) == 0);
@@ -235,60 +216,33 @@ module tbr_fv_tb;
   end
 
   // RECORDS IN FLIGHT
-  // Records enter with the carrier's epoch, and a take names a counted epoch,
-  // mostly the oldest as the path would. Takes stop for 200 cycles around the
-  // start of the abort burst, so the burst meets records of its target epoch.
-  logic [          1:0] cmd_rec_count;
-  logic [  EPOCH_W-1:0] cmd_rec_epoch;
-  logic                 cmd_take;
-  logic [  EPOCH_W-1:0] cmd_take_epoch;
-  logic                 take_stall;
-  logic                 cmd_was_held = 1'b0;
-  int                   cmd_flight_holds = 0;
-  int                   cmd_held_aborts = 0;
+  // Takes stop for 200 cycles around the start of the abort burst, so the
+  // burst meets records still counted. A record is followed whenever the
+  // checker is free.
+  logic [1:0] cmd_rec_count;
+  logic       cmd_take;
+  logic [1:0] cmd_pick;
+  logic       take_stall;
+  int         cmd_aborts = 0;
+  int         cmd_stale_takes = 0;
+  int         cmd_fresh_takes = 0;
 
   assign take_stall = cycle % 5000 >= 2900 && cycle % 5000 < 3100;
 
-  // The search starts after the given epoch, or at random
-  function automatic logic [EPOCH_W-1:0] pick_counted(epoch_set_t counted, logic [EPOCH_W-1:0] after,
-                                                       logic oldest, output logic found);
-    int start;
-    start = oldest ? int'(after) + 1 : $urandom_range(EPOCHS - 1);
-    found = 1'b0;
-    pick_counted = '0;
-    for (int i = 0; i < EPOCHS; i++) begin
-      if (!found && counted[0][EPOCH_W'(start+i)]) begin
-        found = 1'b1;
-        pick_counted = EPOCH_W'(start + i);
-      end
-    end
-  endfunction
-
   always @(negedge clk) begin
-    epoch_set_t counted;
-    for (int e = 0; e < EPOCHS; e++) begin
-      counted[0][e] = u_cmd.u_check.shadow_r[0][e] != '0;
-    end
-    cmd_rec_epoch = u_cmd.epoch[0];
     cmd_rec_count = ($urandom_range(1) == 0) ? 2'($urandom_range(1, 2)) : 2'd0;
-    if (int'(u_cmd.u_check.shadow_r[0][cmd_rec_epoch]) + int'(cmd_rec_count) >
-        u_cmd.u_check.PATH_RECORDS) begin
+    if (int'(u_cmd.u_check.shadow_r[0]) + int'(cmd_rec_count) > u_cmd.u_check.PATH_RECORDS) begin
       cmd_rec_count = 2'd0;
     end
-    cmd_take_epoch = pick_counted(counted, cmd_rec_epoch, $urandom_range(3) != 0, cmd_take);
-    cmd_take = cmd_take && !take_stall && ($urandom_range(7) != 0);
+    cmd_take = u_cmd.u_check.shadow_r[0] != '0 && !take_stall && ($urandom_range(7) != 0);
+    cmd_pick = 2'($urandom_range(2));
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_was_held <= 1'b0;
-    end else if (psel && !u_cmd.pready && u_cmd.abort_write &&
-                 u_cmd.flight_expect[0][EPOCH_W'(u_cmd.epoch_model_r[0]+1'b1)]) begin
-      cmd_flight_holds <= cmd_flight_holds + 1;
-      cmd_was_held <= 1'b1;
-    end else if (u_cmd.abort_done) begin
-      if (cmd_was_held) cmd_held_aborts <= cmd_held_aborts + 1;
-      cmd_was_held <= 1'b0;
+    if (rst_n && u_cmd.abort_done) cmd_aborts <= cmd_aborts + 1;
+    if (rst_n && u_cmd.u_check.follow_taken) begin
+      if (u_cmd.u_check.ghost_r) cmd_stale_takes <= cmd_stale_takes + 1;
+      else cmd_fresh_takes <= cmd_fresh_takes + 1;
     end
   end
 
@@ -310,61 +264,56 @@ module tbr_fv_tb;
       .i_events           (cmd_events),
       .i_rec_count        (cmd_rec_count),
       .i_rec_carrier      ('0),
-      .i_rec_epoch        (cmd_rec_epoch),
       .i_lat_take         (cmd_take),
       .i_lat_carrier      ('0),
-      .i_lat_epoch        (cmd_take_epoch),
-      .i_disp_held        (cmd_held[0]),
-      .i_srch_held        (cmd_held[NUM_ENGINES+1:2]),
-      .i_llr_held         (cmd_held[1])
+      .i_pick             (cmd_pick)
   );
 
   // RECORD COUNTS
-  // Records enter mostly with one epoch, which changes now and then, and a
-  // take names a counted epoch. Takes stop for 1,600 cycles in every 5,000, so
-  // a count fills to the path's limit.
-  logic [      1:0] flight_rec_count;
-  logic [EPOCH_W-1:0] flight_rec_epoch;
-  logic [EPOCH_W-1:0] flight_fill_epoch = '0;
-  logic             flight_take;
-  logic [EPOCH_W-1:0] flight_take_epoch;
-  logic             flight_stall;
-  int               flight_full = 0;
+  // Takes stop for 1,600 cycles in every 5,000, so a count fills to the
+  // path's limit, and aborts come at random.
+  logic [1:0] flight_rec_count;
+  logic       flight_take;
+  logic       flight_abort;
+  logic [1:0] flight_pick;
+  logic       flight_stall;
+  int         flight_full = 0;
+  int         flight_stale_takes = 0;
+  int         flight_fresh_takes = 0;
 
   assign flight_stall = cycle % 5000 >= 2000 && cycle % 5000 < 3600;
 
   always @(negedge clk) begin
-    epoch_set_t counted;
-    for (int e = 0; e < EPOCHS; e++) begin
-      counted[0][e] = u_flight.u_check.shadow_r[0][e] != '0;
-    end
-    if ($urandom_range(499) == 0) flight_fill_epoch = EPOCH_W'($urandom);
-    flight_rec_epoch = ($urandom_range(7) == 0) ? EPOCH_W'($urandom) : flight_fill_epoch;
     flight_rec_count = 2'($urandom_range(3));
-    if (int'(u_flight.u_check.shadow_r[0][flight_rec_epoch]) + int'(flight_rec_count) >
+    if (int'(u_flight.u_check.shadow_r[0]) + int'(flight_rec_count) >
         u_flight.u_check.PATH_RECORDS) begin
       flight_rec_count = 2'd0;
     end
-    flight_take_epoch = pick_counted(counted, '0, 1'b0, flight_take);
-    flight_take = flight_take && !flight_stall && ($urandom_range(1) == 0);
+    flight_take = u_flight.u_check.shadow_r[0] != '0 && !flight_stall &&
+        ($urandom_range(1) == 0);
+    flight_abort = ($urandom_range(299) == 0);
+    flight_pick = 2'($urandom_range(2));
   end
 
   always @(posedge clk) begin
-    if (rst_n && int'(u_flight.u_check.shadow_r[0][flight_fill_epoch]) ==
-        u_flight.u_check.PATH_RECORDS) begin
+    if (rst_n && int'(u_flight.u_check.shadow_r[0]) == u_flight.u_check.PATH_RECORDS) begin
       flight_full <= flight_full + 1;
+    end
+    if (rst_n && u_flight.u_check.follow_taken) begin
+      if (u_flight.u_check.ghost_r) flight_stale_takes <= flight_stale_takes + 1;
+      else flight_fresh_takes <= flight_fresh_takes + 1;
     end
   end
 
   tbr_fv_cmd_flight u_flight (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_abort      (NUM_CARRIERS'(flight_abort)),
       .i_rec_count  (flight_rec_count),
       .i_rec_carrier('0),
-      .i_rec_epoch  (flight_rec_epoch),
       .i_lat_take   (flight_take),
       .i_lat_carrier('0),
-      .i_lat_epoch  (flight_take_epoch)
+      .i_pick       (flight_pick)
   );
 
   // INPUT STREAM
@@ -917,14 +866,16 @@ module tbr_fv_tb;
     $display("late grants %0d, slot reuses %0d, engine loads %0d, output stalls %0d", llr_grants,
              pool_reuse, disp_loads, egr_stalls);
     $display("saturated counter holds %0d, clears %0d", cmd_sat_holds, cmd_sat_clears);
-    $display("ABORT record holds %0d, held ABORT writes done %0d, full record counts %0d",
-             cmd_flight_holds, cmd_held_aborts, flight_full);
+    $display("ABORT writes %0d, followed pops %0d stale and %0d fresh, full record counts %0d",
+             cmd_aborts, cmd_stale_takes + flight_stale_takes, cmd_fresh_takes + flight_fresh_takes,
+             flight_full);
     $display("list evictions %0d, heads removed %0d, engine pops %0d, tracked engine pops %0d",
              list_evictions, list_heads, srch_pops, srch_tracked);
     $display("tracked egress pops %0d", flow_checked);
     if (fifo_pops == 0 || cmd_pops == 0 || ing_pops == 0 || llr_grants == 0 || pool_reuse == 0 ||
         disp_loads == 0 || egr_stalls == 0 || cmd_sat_holds == 0 || cmd_sat_clears == 0 ||
-        cmd_flight_holds == 0 || cmd_held_aborts == 0 || flight_full == 0 ||
+        cmd_aborts == 0 || cmd_stale_takes == 0 || cmd_fresh_takes == 0 ||
+        flight_stale_takes == 0 || flight_fresh_takes == 0 || flight_full == 0 ||
         list_evictions == 0 || list_heads == 0 || srch_pops == 0 || srch_tracked == 0 ||
         flow_checked == 0) begin
       $display("TEST FAILED: a property was never exercised");

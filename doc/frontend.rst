@@ -2,7 +2,7 @@ Tiburon-MIMO front end
 ======================
 
 The front end is two units. tbr_cmd is the APB4 register slave, which checks
-and queues descriptors, keeps the abort epochs, the counters and the
+and queues descriptors, aborts carriers and keeps the counters and the
 interrupt. tbr_ing parses the input stream against the queued descriptors and
 turns it into group and RE records for tbr_irc. The register map, the stream
 formats, the reject table and the framing rules are in the interface note.
@@ -14,9 +14,9 @@ Transfer timing
 ~~~~~~~~~~~~~~~
 
 tbr_cmd decodes the address in the setup phase and registers the decode.
-Every access except a write to ``PUSH`` with a ``PSTRB`` bit set and a held
-``ABORT`` write (see Abort) has ``PREADY`` high in its first access-phase
-cycle. A ``PUSH`` write of that kind holds ``PREADY`` low for 12
+Every access except a write to ``PUSH`` with a ``PSTRB`` bit set has
+``PREADY`` high in its first access-phase cycle, every ``ABORT`` write
+included. A ``PUSH`` write of that kind holds ``PREADY`` low for 12
 access-phase cycles and completes in the 13th. ``PREADY`` and ``PSLVERR``
 are low outside the access phase.
 
@@ -88,13 +88,19 @@ not change it.
 Abort
 ~~~~~
 
-A write of 1 to ``ABORT`` bit c has these effects in the completing cycle
-(cycle t):
+An ``ABORT`` write completes in its first access-phase cycle (cycle t). For
+every bit c written as 1 it has these effects:
 
 * ``o_abort[c]`` is high for cycle t only, straight from a register,
-* at the end of cycle t the epoch of c advances by one (modulo 8) and the
-  queue of c is emptied,
+* at the end of cycle t the queue of c is emptied,
+* every RE record of c that exists at the end of cycle t is stale from
+  cycle t + 1 on,
 * ``ABORT`` bit c reads 1 from cycle t + 1.
+
+A carrier can be aborted as often as firmware writes, back to back included,
+and the other carrier is not touched. Downstream of tbr_disp's input every
+unit marks its own records of c stale on the pulse. Records still on the way
+to tbr_disp are covered by the drop count below.
 
 Bit c returns to 0 once tbr_ing and tbr_egr have both reported the abort done.
 A report in cycle t counts. The bit is cleared at the end of the first cycle
@@ -104,49 +110,45 @@ restarts the wait, and only reports from its own cycle on count. tbr_ing
 reports in cycle t + 1, because it closes every open item of c at the end of
 cycle t.
 
-The decision to complete an ``ABORT`` write is registered one cycle ahead, in
-the setup phase or in a held access cycle. APB4 keeps the address, data and
-strobes stable from the setup phase on, so ``abort_fire_r`` can drive both
-``PREADY`` and ``o_abort`` of the completing cycle, and no path runs from the
-APB inputs to ``o_abort``. An access phase without a decoded setup (setup in
-reset) is decided in its first cycle and completes in the next, as for every
-other register. If reset starts in the cycle ``abort_fire_r`` is set,
-``o_abort`` is high in that reset cycle, and every unit gives its reset
-priority over it.
+The abort bits of an ``ABORT`` write are registered in its setup phase
+(``abort_fire_r``). APB4 keeps the address, data and strobes stable from the
+setup phase on, so ``abort_fire_r`` drives ``o_abort`` in the first
+access-phase cycle, and no path runs from the APB inputs to ``o_abort``. An
+access phase without a decoded setup (setup in reset) is decoded in its first
+cycle and completes in the next, as for every other register. If reset
+starts in the cycle ``abort_fire_r`` is set, ``o_abort`` is high in that
+reset cycle, and every unit gives its reset priority over it.
 
-Epochs in use
-~~~~~~~~~~~~~
+Records in flight
+~~~~~~~~~~~~~~~~~
 
-The write is held while its target epoch (``epoch_r[c] + 1``) is still carried
-by a record of carrier c, so an epoch never comes round while a record of it
-is left. tbr_cmd ORs these sets, each of type ``epoch_set_t`` (one bit per
-carrier and epoch value) and each a register:
+RE records pass from tbr_ing's RE buffer through tbr_irc and tbr_rot to
+tbr_disp's input, and this path keeps the order of each carrier's records. ``tbr_cmd_flight`` counts them per carrier. The count rises by
+``i_rec_count`` (zero to two records a cycle, from the staged-beat register
+in front of tbr_ing's RE buffer) and falls by one at every ``i_lat_take``
+(``lat_valid && lat_ready`` at tbr_disp), stale or not. tbr_irc and tbr_rot
+pass every RE record on exactly once, erased ones included, so the count is
+exact. It can reach 353 per carrier (10 in tbr_ing, 74 in tbr_irc, 269 in
+tbr_rot) and is 9 bits wide.
 
-=====================  ================================================================
-Source                 Records covered
-=====================  ================================================================
-``tbr_cmd_flight``     RE records from tbr_ing's staged beat to tbr_disp's input
-                       handshake, counted per carrier and epoch
-tbr_disp               Load stage and erased-RE bypass register
-tbr_srch (each)        Pending job, busy contexts and result buffer entries
-tbr_llr                Pipeline stages and both entries of the output FIFO
-=====================  ================================================================
+Because the order is kept, the records of c that are stale after an abort
+are the next ones of c that tbr_disp takes. A drop count per carrier, of the
+same width, holds how many of them are left:
 
-The count rises by ``i_rec_count`` (zero to two records a cycle, from the
-staged-beat register in front of tbr_ing's RE buffer) and falls by one at
-every ``i_lat_take`` (``lat_valid && lat_ready`` at tbr_disp), stale or not.
-tbr_irc and tbr_rot pass every RE record on exactly once, erased ones
-included, so the count is exact. It can reach 353 per carrier and epoch
-(10 in tbr_ing, 74 in tbr_irc, 269 in tbr_rot) and is 9 bits wide. Assertions
-check that it never wraps and that no record is taken uncounted.
+* at ``o_abort[c]`` in cycle t it is loaded with the count of c after the
+  records entering and taken in cycle t,
+* in any other cycle a take of c lowers it by one while it is not zero.
 
-Each set is registered from what its unit holds, so it shows the records of
-the previous cycle, and a record that moves from one unit to the next at a
-clock edge is still shown by the unit it left. The decision registered in
-cycle d thus sees every record of cycle d - 1. That is enough, because a
-record is only ever made with the current epoch, and the target epoch is not
-current in cycles d - 1 to d + 1. The dispatch note gives why the queues of
-tbr_disp need no report.
+``o_lat_drop[c]`` is a register that is high while the drop count of c is
+not zero, and tbr_disp drops every lattice record of c that it takes while
+``i_lat_drop[c]`` is high. A record that tbr_disp takes in cycle t is not
+counted in the load, because it has already reached tbr_disp's queues, which
+are emptied after the pulse (dispatch note). A record of c that enters the
+RE buffer in cycle t is counted. No record of the aborted job can enter
+later (Abort in the parser).
+
+Assertions check that neither count wraps, that the drop count never
+exceeds the count and that no record is taken uncounted.
 
 Counters and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -2,38 +2,33 @@
 module tbr_cmd_gate_tb;
   import tbr_pkg::*;
 
-  logic                                                    clk;
-  logic                                                    rst_n;
-  logic                                                    psel;
-  logic                                                    penable;
-  logic                                                    pwrite;
-  logic [                     APB_ADDR_W-1:0]              paddr;
-  logic [                     APB_DATA_W-1:0]              pwdata;
-  logic [                                3:0]              pstrb;
-  logic [                                2:0]              pprot;
-  logic [                     APB_DATA_W-1:0]              prdata;
-  logic                                                    pready;
-  logic                                                    pslverr;
-  logic [NUM_CARRIERS*$bits(desc_view_t)-1:0]              desc_view;
-  logic [                   NUM_CARRIERS-1:0]              desc_pop;
-  logic [                   NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
-  logic [                   NUM_CARRIERS-1:0]              abort;
-  logic [                   NUM_CARRIERS-1:0]              ing_abort_done;
-  logic [                   NUM_CARRIERS-1:0]              egr_abort_done;
-  logic [                                1:0]              rec_count;
-  logic [                      CAR_IDX_W-1:0]              rec_carrier;
-  logic [                        EPOCH_W-1:0]              rec_epoch;
-  logic                                                    lat_take;
-  logic [                      CAR_IDX_W-1:0]              lat_carrier;
-  logic [                        EPOCH_W-1:0]              lat_epoch;
-  logic [             $bits(epoch_set_t)-1:0]              disp_held;
-  logic [ NUM_ENGINES*$bits(epoch_set_t)-1:0]              srch_held;
-  logic [             $bits(epoch_set_t)-1:0]              llr_held;
-  logic [                   NUM_CARRIERS-1:0]              framing_inc;
-  logic                                                    block_framing_inc;
-  logic [                   NUM_CARRIERS-1:0]              pivot_flag;
-  logic [   NUM_CARRIERS*$bits(events_t)-1:0]              events;
-  logic                                                    irq;
+  logic                                       clk;
+  logic                                       rst_n;
+  logic                                       psel;
+  logic                                       penable;
+  logic                                       pwrite;
+  logic [                     APB_ADDR_W-1:0] paddr;
+  logic [                     APB_DATA_W-1:0] pwdata;
+  logic [                                3:0] pstrb;
+  logic [                                2:0] pprot;
+  logic [                     APB_DATA_W-1:0] prdata;
+  logic                                       pready;
+  logic                                       pslverr;
+  logic [NUM_CARRIERS*$bits(desc_view_t)-1:0] desc_view;
+  logic [                   NUM_CARRIERS-1:0] desc_pop;
+  logic [                   NUM_CARRIERS-1:0] abort;
+  logic [                   NUM_CARRIERS-1:0] ing_abort_done;
+  logic [                   NUM_CARRIERS-1:0] egr_abort_done;
+  logic [                                1:0] rec_count;
+  logic [                      CAR_IDX_W-1:0] rec_carrier;
+  logic                                       lat_take;
+  logic [                      CAR_IDX_W-1:0] lat_carrier;
+  logic [                   NUM_CARRIERS-1:0] lat_drop;
+  logic [                   NUM_CARRIERS-1:0] framing_inc;
+  logic                                       block_framing_inc;
+  logic [                   NUM_CARRIERS-1:0] pivot_flag;
+  logic [   NUM_CARRIERS*$bits(events_t)-1:0] events;
+  logic                                       irq;
 
   tbr_cmd u_dut (
       .i_clk              (clk),
@@ -50,19 +45,14 @@ module tbr_cmd_gate_tb;
       .o_pslverr          (pslverr),
       .o_desc_view        (desc_view),
       .i_desc_pop         (desc_pop),
-      .o_epoch            (epoch),
       .o_abort            (abort),
       .i_ing_abort_done   (ing_abort_done),
       .i_egr_abort_done   (egr_abort_done),
       .i_rec_count        (rec_count),
       .i_rec_carrier      (rec_carrier),
-      .i_rec_epoch        (rec_epoch),
       .i_lat_take         (lat_take),
       .i_lat_carrier      (lat_carrier),
-      .i_lat_epoch        (lat_epoch),
-      .i_disp_held        (disp_held),
-      .i_srch_held        (srch_held),
-      .i_llr_held         (llr_held),
+      .o_lat_drop         (lat_drop),
       .i_framing_inc      (framing_inc),
       .i_block_framing_inc(block_framing_inc),
       .i_pivot_flag       (pivot_flag),
@@ -87,17 +77,17 @@ module tbr_cmd_gate_tb;
 
   // CONTROL OUTPUTS
   // Read data and the queued descriptors are payload, so only the APB
-  // handshake, the queue's valid bits and job index, the epochs, the abort
-  // requests and the interrupt must be known. Nothing is written, so no
-  // descriptor, abort or interrupt may appear.
+  // handshake, the queue's valid bits and job index, the abort requests, the
+  // drop flags and the interrupt must be known. Nothing is written and no
+  // record moves, so no descriptor, abort, drop flag or interrupt may appear.
   tbr_gate_check #(
-      .CONTROL_W($bits({pready, pslverr, queue_valid, queue_job, epoch, abort, irq})),
-      .QUIET_W  ($bits({queue_valid, abort, irq}))
+      .CONTROL_W($bits({pready, pslverr, queue_valid, queue_job, abort, lat_drop, irq})),
+      .QUIET_W  ($bits({queue_valid, abort, lat_drop, irq}))
   ) u_check (
       .o_clk    (clk),
       .o_rst_n  (rst_n),
-      .i_control({pready, pslverr, queue_valid, queue_job, epoch, abort, irq}),
-      .i_quiet  ({queue_valid, abort, irq})
+      .i_control({pready, pslverr, queue_valid, queue_job, abort, lat_drop, irq}),
+      .i_quiet  ({queue_valid, abort, lat_drop, irq})
   );
 
   // INPUT DRIVE
@@ -116,13 +106,8 @@ module tbr_cmd_gate_tb;
     egr_abort_done = '0;
     rec_count = '0;
     rec_carrier = 'x;
-    rec_epoch = 'x;
     lat_take = 1'b0;
     lat_carrier = 'x;
-    lat_epoch = 'x;
-    disp_held = '0;
-    srch_held = '0;
-    llr_held = '0;
     framing_inc = '0;
     block_framing_inc = 1'b0;
     pivot_flag = '0;

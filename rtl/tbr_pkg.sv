@@ -200,21 +200,21 @@ package tbr_pkg;
 
   // Tag of a dispatched RE, carried through the engines, tbr_llr and tbr_egr
   typedef struct packed {
-    logic [CAR_IDX_W-1:0]                   carrier;
-    logic                                   stale;      // an abort of its carrier has come since the RE left tbr_disp's queue
-    logic [SLOT_W-1:0]                      slot;
-    logic [SYMBOL_W-1:0]                    symbol;
-    logic [SC_W-1:0]                        sc;
-    logic                                   last;
-    logic                                   grp_first;
-    logic                                   erased;
-    logic                                   sat;
-    logic [MAX_LAYERS-1:0]                  rank;
+    logic [CAR_IDX_W-1:0] carrier;
+    logic stale;  // an abort of its carrier has come since the RE left tbr_disp's queue
+    logic [SLOT_W-1:0] slot;
+    logic [SYMBOL_W-1:0] symbol;
+    logic [SC_W-1:0] sc;
+    logic last;
+    logic grp_first;
+    logic erased;
+    logic sat;
+    logic [MAX_LAYERS-1:0] rank;
     logic [MAX_LAYERS-1:0][LAYER_IDX_W-1:0] perm;
-    logic [LAYER_W-1:0]                     layers;
-    logic [QAM_W-1:0]                       qam;
-    logic [LIST_W-1:0]                      list;
-    logic [SHIFT_W-1:0]                     llr_shift;
+    logic [LAYER_W-1:0] layers;
+    logic [QAM_W-1:0] qam;
+    logic [LIST_W-1:0] list;
+    logic [SHIFT_W-1:0] llr_shift;
   } re_tag_t;
 
   // tbr_disp to one engine: a search job

@@ -37,58 +37,58 @@ module tbr_top
 );
 
   // CONTROL
-  desc_view_t [NUM_CARRIERS-1:0]              desc_view;
-  logic       [NUM_CARRIERS-1:0]              desc_pop;
-  logic       [NUM_CARRIERS-1:0]              abort;
-  logic       [NUM_CARRIERS-1:0]              ing_abort_done;
-  logic       [NUM_CARRIERS-1:0]              egr_abort_done;
-  logic       [NUM_CARRIERS-1:0]              framing_inc;
-  logic                                       block_framing_inc;
-  logic       [NUM_CARRIERS-1:0]              pivot_flag;
-  events_t    [NUM_CARRIERS-1:0]              events;
+  desc_view_t [NUM_CARRIERS-1:0] desc_view;
+  logic       [NUM_CARRIERS-1:0] desc_pop;
+  logic       [NUM_CARRIERS-1:0] abort;
+  logic       [NUM_CARRIERS-1:0] ing_abort_done;
+  logic       [NUM_CARRIERS-1:0] egr_abort_done;
+  logic       [NUM_CARRIERS-1:0] framing_inc;
+  logic                          block_framing_inc;
+  logic       [NUM_CARRIERS-1:0] pivot_flag;
+  events_t    [NUM_CARRIERS-1:0] events;
 
   // RE RECORDS BETWEEN THE PARSER AND TBR_DISP
-  logic       [             1:0]              rec_count;
-  logic       [   CAR_IDX_W-1:0]              rec_carrier;
-  logic                                       lat_take;
-  logic       [NUM_CARRIERS-1:0]              lat_drop;
+  logic       [             1:0] rec_count;
+  logic       [   CAR_IDX_W-1:0] rec_carrier;
+  logic                          lat_take;
+  logic       [NUM_CARRIERS-1:0] lat_drop;
 
   // FRONT END
-  logic                                       ing_grp_valid;
-  logic                                       ing_grp_ready;
-  grp_rec_t                                   ing_grp;
-  logic                                       ing_re_valid;
-  logic                                       ing_re_ready;
-  re_rec_t                                    ing_re;
-  logic                                       irc_grp_valid;
-  logic                                       irc_grp_ready;
-  grp_rec_t                                   irc_grp;
-  logic                                       irc_re_valid;
-  logic                                       irc_re_ready;
-  re_rec_t                                    irc_re;
-  logic                                       qr_valid;
-  logic                                       qr_ready;
-  qr_rec_t                                    qr;
-  logic                                       lat_valid;
-  logic                                       lat_ready;
-  lat_rec_t                                   lat;
+  logic                          ing_grp_valid;
+  logic                          ing_grp_ready;
+  grp_rec_t                      ing_grp;
+  logic                          ing_re_valid;
+  logic                          ing_re_ready;
+  re_rec_t                       ing_re;
+  logic                          irc_grp_valid;
+  logic                          irc_grp_ready;
+  grp_rec_t                      irc_grp;
+  logic                          irc_re_valid;
+  logic                          irc_re_ready;
+  re_rec_t                       irc_re;
+  logic                          qr_valid;
+  logic                          qr_ready;
+  qr_rec_t                       qr;
+  logic                          lat_valid;
+  logic                          lat_ready;
+  lat_rec_t                      lat;
 
   // SEARCH AND BACK END
-  search_t                                    search;
-  logic       [ NUM_ENGINES-1:0]              load_valid;
-  logic       [ NUM_ENGINES-1:0]              load_ready;
-  logic       [ NUM_ENGINES-1:0]              result_valid;
-  logic       [ NUM_ENGINES-1:0]              result_ready;
-  result_t    [ NUM_ENGINES-1:0]              result;
-  logic                                       bypass_valid;
-  logic                                       bypass_ready;
-  re_tag_t                                    bypass;
-  logic                                       refund_valid;
-  refund_t                                    refund;
-  logic                                       llr_valid;
-  logic                                       llr_ready;
-  llr_rec_t                                   llr;
-  logic       [NUM_CARRIERS-1:0]              slot_free;
+  search_t                       search;
+  logic       [ NUM_ENGINES-1:0] load_valid;
+  logic       [ NUM_ENGINES-1:0] load_ready;
+  logic       [ NUM_ENGINES-1:0] result_valid;
+  logic       [ NUM_ENGINES-1:0] result_ready;
+  result_t    [ NUM_ENGINES-1:0] result;
+  logic                          bypass_valid;
+  logic                          bypass_ready;
+  re_tag_t                       bypass;
+  logic                          refund_valid;
+  refund_t                       refund;
+  logic                          llr_valid;
+  logic                          llr_ready;
+  llr_rec_t                      llr;
+  logic       [NUM_CARRIERS-1:0] slot_free;
 
   assign lat_take = lat_valid && lat_ready;
 

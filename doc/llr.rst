@@ -21,7 +21,7 @@ Port                   Dir  Type                          Description
 =====================  ===  ============================  ==========================================
 ``i_clk``              in   logic                         Clock
 ``i_rst_n``            in   logic                         Synchronous reset, active low
-``i_epoch``            in   ``[NUM_CARRIERS][EPOCH_W]``   Current abort epoch per carrier
+``i_abort``            in   ``[NUM_CARRIERS]``            One-cycle abort pulse per carrier
 ``i_result_valid``     in   ``[NUM_ENGINES]``             Engine e has a finished search
 ``o_result_ready``     out  ``[NUM_ENGINES]``             Engine e may transfer its result
 ``i_result``           in   ``result_t [NUM_ENGINES]``    Finished searches
@@ -33,7 +33,6 @@ Port                   Dir  Type                          Description
 ``o_llr_valid``        out  logic                         An LLR record is offered
 ``i_llr_ready``        in   logic                         tbr_egr takes the record
 ``o_llr``              out  ``llr_rec_t``                 LLRs of one RE in output order
-``o_held_epochs``      out  ``epoch_set_t``               Epochs held in the previous cycle
 =====================  ===  ============================  ==========================================
 
 Input and refund
@@ -79,21 +78,40 @@ low during reset, so only an erased RE from tbr_disp can meet that ready. It
 is dropped, which is harmless because tbr_disp clears its bypass register in
 the same reset.
 
-A record is stale when its ``tag.epoch`` differs from ``i_epoch`` of its
-``tag.carrier``, or when ``tag.carrier`` is not built. A stale record is taken
-and dropped. It produces neither an LLR record nor a refund.
+A record offered with ``tag.stale`` set, or with a ``tag.carrier`` that is
+not built, is taken and dropped. It produces neither an LLR record nor a
+refund.
 
-``o_held_epochs`` is a register that marks the carrier and epoch of every
-record in the pipeline and in the output FIFO in the previous cycle. The
-FIFO shows only its head, so the unit keeps the tag of the last record pushed
-for the second entry. tbr_cmd uses the set to hold an abort that would bring
-one of these epochs round again.
-
-Every record that is not stale produces exactly one ``llr_rec_t`` and one
-refund. The refund is pulsed in the cycle after the record is taken. It
-carries ``tag.carrier``, ``tag.slot`` and ``used`` of the result, or zero for
-an erased RE from the bypass. The refund has no handshake, and it reaches
+Every other record produces exactly one ``llr_rec_t`` and one refund. The
+refund is pulsed in the cycle after the record is taken. It carries
+``tag.carrier``, ``tag.slot`` and ``used`` of the result, or zero for an
+erased RE from the bypass. The refund has no handshake, and it reaches
 tbr_disp before the RE's LLR record can leave tbr_egr.
+
+Aborts
+------
+
+An ``i_abort`` pulse of a carrier in cycle t makes every record of that
+carrier that is in the unit at the end of cycle t stale, the one taken in
+cycle t included. We keep a stale flag beside the tag of every pipeline
+stage, and the flag travels with the record:
+
+* A record taken in cycle t gets the flag ``i_abort`` of its carrier in
+  cycle t. Its ``tag.stale`` was clear, or it would not have been taken.
+* A flag is set in every cycle in which ``i_abort`` of its record's carrier
+  is high, whether the pipeline advances or not, and it is never cleared.
+* The output FIFO cannot rewrite an entry, so the flags of its two entries
+  are kept in flops beside it, with the carrier of the last record pushed
+  for the second entry.
+* ``o_llr.tag.stale`` is the flag of the FIFO head.
+
+A record made stale inside the unit was refunded when it was taken, so it
+is not dropped here. It leaves with ``tag.stale`` set, and tbr_egr drops it.
+An abort in cycle t shows in ``o_llr.tag.stale`` from cycle t + 1, so a
+record that leaves in cycle t leaves as it was. While ``o_llr_valid`` waits
+for ``i_llr_ready``, ``o_llr`` is held, except that ``tag.stale`` can rise.
+``i_abort`` reaches flops alone, and no output depends on it
+combinationally.
 
 Rescored metric
 ---------------
@@ -228,7 +246,7 @@ drops or repeats a record.
 =====  ====================================================================
 Stage  Work
 =====  ====================================================================
-0      Transfer from the port owner, epoch check, input register, refund
+0      Transfer from the port owner, stale check, input register, refund
 1      Squares of the path values, K[qam], leaf mask
 2      Sum of squares
 3      prod = norm x K
@@ -267,9 +285,19 @@ reference model through DPI, and checks every refund. The records cover every
 QAM order and layer count, equal metrics with distinct and with equal tie
 keys, layers with no counter-hypothesis, leaf lists with every leaf equal,
 saturated metrics, empty results, saturated and rank-flagged REs, erased REs
-and stale epochs, with several requesters valid in most cycles. The test
+and stale records, with several requesters valid in most cycles. The test
 fails if any of these cases stops reaching the unit, or if no ready is ever
 seen without its valid.
+
+Abort pulses come at random for one or both carriers, now and then in
+consecutive cycles. A waiting offer becomes stale on an abort of its carrier,
+as in an engine, and some records are offered stale. The bench expects no
+refund and no LLR record for a record offered stale. For every other record
+it expects ``tag.stale`` set on the way out when, and only when, an abort of
+its carrier came in or after the cycle it was taken and before the cycle it
+leaves. It counts the aborts that met a record in the cycle it was taken, in
+the pipeline, at the output and in the second FIFO entry, and fails if any of
+these counts is zero.
 
 The bench also checks the arbitration. Every transfer counts against the
 records that wait at that moment, and a record taken after more than
@@ -278,8 +306,18 @@ turn, and then all of them together, send a burst of 24 records each with
 tbr_egr always ready, and each burst must be taken in as many consecutive
 cycles as it has records.
 
-The arbitration is proved with SymbiYosys at both sizes (``make formal``,
-proofs ``llr_small`` and ``llr_large``). The proofs assume that a sender holds
-its valid until the record is taken, and check the transfer and cycle bounds
-above, that at most one ready is high, and that a transfer is due as stated
-under Input and refund.
+The arbitration and the stale flags are proved with SymbiYosys at both
+sizes (``make formal``, proofs ``llr_small`` and ``llr_large``, by induction
+at depth 2). The proofs assume that a sender holds its valid until the record
+is taken, with any ``i_abort`` pattern, and check:
+
+* the transfer and cycle bounds above, that at most one ready is high, and
+  that a transfer is due as stated under Input and refund,
+* that a refund follows exactly the records taken with ``tag.stale`` clear
+  and a built carrier, and that every one of them, and no other, leaves,
+* that a record leaves with ``tag.stale`` set if and only if an abort of its
+  carrier came while it was inside.
+
+The harness counts, per carrier, the records inside at the last abort. As
+records leave in take order, the head was among them while that count is
+not zero.

@@ -3,22 +3,20 @@ module tbr_llr
   import tbr_pkg::*;
   import tbr_llr_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
-    input  logic     [ NUM_ENGINES-1:0]              i_result_valid,
-    output logic     [ NUM_ENGINES-1:0]              o_result_ready,
-    input  result_t  [ NUM_ENGINES-1:0]              i_result,
-    input  logic                                     i_bypass_valid,
-    output logic                                     o_bypass_ready,
-    input  re_tag_t                                  i_bypass,
-    output logic                                     o_refund_valid,
-    output refund_t                                  o_refund,
-    output logic                                     o_llr_valid,
-    input  logic                                     i_llr_ready,
-    output llr_rec_t                                 o_llr,
-
-    output epoch_set_t o_held_epochs
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic     [NUM_CARRIERS-1:0] i_abort,
+    input  logic     [ NUM_ENGINES-1:0] i_result_valid,
+    output logic     [ NUM_ENGINES-1:0] o_result_ready,
+    input  result_t  [ NUM_ENGINES-1:0] i_result,
+    input  logic                        i_bypass_valid,
+    output logic                        o_bypass_ready,
+    input  re_tag_t                     i_bypass,
+    output logic                        o_refund_valid,
+    output refund_t                     o_refund,
+    output logic                        o_llr_valid,
+    input  logic                        i_llr_ready,
+    output llr_rec_t                    o_llr
 );
 
   // CONSTANTS
@@ -56,6 +54,7 @@ module tbr_llr
   logic                                                         advance;
   logic                                                         fifo_ready;
   logic        [        LAST:0]                                 valid_r;
+  logic        [        LAST:0]                                 stale_r;
   head_t       [      LAST-1:0]                                 head_r;
 
   // STAGE DATA
@@ -142,13 +141,12 @@ module tbr_llr
   // INPUT SELECTION
   // The cap and the approximate metrics of the result are not used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  result_t               pick;
+  result_t pick;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  from_bypass;
-  logic                  carrier_built;
-  logic    [EPOCH_W-1:0] current_epoch;
-  logic                  stale;
-  logic                  take;
+  logic    from_bypass;
+  logic    carrier_built;
+  logic    stale;
+  logic    take;
 
   assign from_bypass = (owner_index_r == REQ_W'(NUM_ENGINES));
 
@@ -162,13 +160,11 @@ module tbr_llr
 
   if (NUM_CARRIERS == 1) begin : g_one_carrier
     assign carrier_built = (pick.tag.carrier == '0);
-    assign current_epoch = i_epoch[0];
   end else begin : g_carriers
     assign carrier_built = 1'b1;
-    assign current_epoch = i_epoch[pick.tag.carrier];
   end
 
-  assign stale = !carrier_built || (pick.tag.epoch != current_epoch);
+  assign stale = !carrier_built || pick.tag.stale;
   assign take  = (grant != '0) && i_rst_n && !stale;
 
   // REFUND
@@ -192,9 +188,10 @@ module tbr_llr
   head_t head_nxt;
 
   always_comb begin
-    head_nxt.tag     = pick.tag;
-    head_nxt.cap_hit = from_bypass ? 1'b0 : pick.cap_hit;
-    head_nxt.empty   = from_bypass || pick.tag.erased || (pick.count == '0);
+    head_nxt.tag       = pick.tag;
+    head_nxt.tag.stale = 1'b0;  // kept in stale_r
+    head_nxt.cap_hit   = from_bypass ? 1'b0 : pick.cap_hit;
+    head_nxt.empty     = from_bypass || pick.tag.erased || (pick.count == '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -211,6 +208,33 @@ module tbr_llr
       for (int stage = 1; stage < LAST; stage++) begin
         head_r[stage] <= head_r[stage-1];
       end
+    end
+  end
+
+  // STALE FLAGS
+  // An abort marks every record of its carrier that is in the unit at the end
+  // of the pulse cycle, one taken in that cycle included. Such a record was
+  // refunded when it was taken, so it is not dropped here. It leaves with
+  // tag.stale set, and tbr_egr drops it.
+  logic [2**CAR_IDX_W-1:0] carrier_abort;  // indexed by any carrier value
+  logic [          LAST:0] stage_marked;
+
+  assign carrier_abort = (2 ** CAR_IDX_W)'(i_abort);
+
+  always_comb begin
+    for (int stage = 0; stage < LAST; stage++) begin
+      stage_marked[stage] = stale_r[stage] || carrier_abort[head_r[stage].tag.carrier];
+    end
+    stage_marked[LAST] = stale_r[LAST] || carrier_abort[packed_r.tag.carrier];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else if (advance) begin
+      stale_r <= {stage_marked[LAST-1:0], pick.tag.stale || carrier_abort[pick.tag.carrier]};
+    end else begin
+      stale_r <= stage_marked;
     end
   end
 
@@ -410,7 +434,8 @@ module tbr_llr
   end
 
   // OUTPUT FIFO
-  logic [1:0] fifo_count;
+  llr_rec_t       fifo_data;
+  logic     [1:0] fifo_count;
 
   tbr_fifo #(
       .WIDTH($bits(llr_rec_t)),
@@ -424,52 +449,53 @@ module tbr_llr
       .i_data (packed_r),
       .o_valid(o_llr_valid),
       .i_ready(i_llr_ready),
-      .o_data (o_llr),
+      .o_data (fifo_data),
       .o_count(fifo_count)
   );
 
-  // EPOCHS IN USE
-  // The FIFO shows only its head, so the tag of the last record pushed is kept
-  // for the second entry.
-  logic       [CAR_IDX_W-1:0] tail_carrier_r;
-  logic       [  EPOCH_W-1:0] tail_epoch_r;
-  epoch_set_t                 held;
-  epoch_set_t                 held_r;
+  // FIFO STALE FLAGS
+  // The entries cannot be rewritten in place, so their flags sit in flops
+  // beside the FIFO. The head's carrier is read from the FIFO output, and the
+  // carrier of the last record pushed is kept for the second entry.
+  logic                 push;
+  logic                 pop;
+  logic [          1:0] remaining;  // entries left after this cycle's pop
+  logic                 head_stale_r;
+  logic                 tail_stale_r;
+  logic [CAR_IDX_W-1:0] tail_carrier_r;
+  logic                 head_marked;
+  logic                 tail_marked;
+
+  assign push        = valid_r[LAST] && fifo_ready;
+  assign pop         = o_llr_valid && i_llr_ready;
+  assign remaining   = fifo_count - 2'(pop);
+  assign head_marked = head_stale_r || carrier_abort[fifo_data.tag.carrier];
+  assign tail_marked = tail_stale_r || carrier_abort[tail_carrier_r];
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[LAST] && fifo_ready) begin
-      tail_carrier_r <= packed_r.tag.carrier;
-      tail_epoch_r   <= packed_r.tag.epoch;
+    if (!i_rst_n) begin
+      head_stale_r   <= 1'b0;
+      tail_stale_r   <= 1'b0;
+      tail_carrier_r <= '0;
+    end else begin
+      head_stale_r <= pop ? tail_marked : head_marked;
+      tail_stale_r <= tail_marked;
+      if (push && remaining == 2'd0) begin
+        head_stale_r <= stage_marked[LAST];
+      end
+      if (push && remaining == 2'd1) begin
+        tail_stale_r <= stage_marked[LAST];
+      end
+      if (push) begin
+        tail_carrier_r <= packed_r.tag.carrier;
+      end
     end
   end
 
   always_comb begin
-    held = '0;
-    for (int stage = 0; stage < LAST; stage++) begin
-      if (valid_r[stage]) begin
-        held = held | epoch_bit(head_r[stage].tag.carrier, head_r[stage].tag.epoch);
-      end
-    end
-    if (valid_r[LAST]) begin
-      held = held | epoch_bit(packed_r.tag.carrier, packed_r.tag.epoch);
-    end
-    if (o_llr_valid) begin
-      held = held | epoch_bit(o_llr.tag.carrier, o_llr.tag.epoch);
-    end
-    if (fifo_count == 2'd2) begin
-      held = held | epoch_bit(tail_carrier_r, tail_epoch_r);
-    end
+    o_llr           = fifo_data;
+    o_llr.tag.stale = head_stale_r;
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      held_r <= held;
-    end
-  end
-
-  assign o_held_epochs = held_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -533,11 +559,17 @@ module tbr_llr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> o_refund_valid);
   a_refund_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !take |=> !o_refund_valid);
+  // A waiting record is held, except that its stale flag can rise
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_llr_valid && !i_llr_ready |=> o_llr_valid && $stable(
-      o_llr
-  ));
+      fifo_data
+  ) && ($past(
+      o_llr.tag.stale
+  ) -> o_llr.tag.stale));
+  a_out_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_valid && !i_llr_ready && carrier_abort[o_llr.tag.carrier] |=> o_llr.tag.stale);
   a_erased_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_llr_valid && o_llr.tag.erased |-> (o_llr.llr == '0) && !o_llr.cap_hit);

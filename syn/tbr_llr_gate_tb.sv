@@ -2,26 +2,25 @@
 module tbr_llr_gate_tb;
   import tbr_pkg::*;
 
-  logic                                                clk;
-  logic                                                rst_n;
-  logic [               NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
-  logic [                NUM_ENGINES-1:0]              result_valid;
-  logic [                NUM_ENGINES-1:0]              result_ready;
-  logic [NUM_ENGINES*$bits(result_t)-1:0]              result;
-  logic                                                bypass_valid;
-  logic                                                bypass_ready;
-  logic [            $bits(re_tag_t)-1:0]              bypass;
-  logic                                                refund_valid;
-  logic [            $bits(refund_t)-1:0]              refund;
-  logic                                                llr_valid;
-  logic                                                llr_ready;
-  logic [           $bits(llr_rec_t)-1:0]              llr;
-  logic [         $bits(epoch_set_t)-1:0]              held_epochs;
+  logic                                   clk;
+  logic                                   rst_n;
+  logic [               NUM_CARRIERS-1:0] abort;
+  logic [                NUM_ENGINES-1:0] result_valid;
+  logic [                NUM_ENGINES-1:0] result_ready;
+  logic [NUM_ENGINES*$bits(result_t)-1:0] result;
+  logic                                   bypass_valid;
+  logic                                   bypass_ready;
+  logic [            $bits(re_tag_t)-1:0] bypass;
+  logic                                   refund_valid;
+  logic [            $bits(refund_t)-1:0] refund;
+  logic                                   llr_valid;
+  logic                                   llr_ready;
+  logic [           $bits(llr_rec_t)-1:0] llr;
 
   tbr_llr u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_epoch       (epoch),
+      .i_abort       (abort),
       .i_result_valid(result_valid),
       .o_result_ready(result_ready),
       .i_result      (result),
@@ -32,28 +31,26 @@ module tbr_llr_gate_tb;
       .o_refund      (refund),
       .o_llr_valid   (llr_valid),
       .i_llr_ready   (llr_ready),
-      .o_llr         (llr),
-      .o_held_epochs (held_epochs)
+      .o_llr         (llr)
   );
 
   // CONTROL OUTPUTS
   // The refund and LLR records are payload, qualified by their valids. No
-  // result or bypass arrives, so no refund or LLR record may leave and no
-  // epoch is held.
+  // result or bypass arrives, so no refund or LLR record may leave.
   tbr_gate_check #(
-      .CONTROL_W($bits({result_ready, bypass_ready, refund_valid, llr_valid, held_epochs})),
-      .QUIET_W  ($bits({refund_valid, llr_valid, held_epochs}))
+      .CONTROL_W($bits({result_ready, bypass_ready, refund_valid, llr_valid})),
+      .QUIET_W  ($bits({refund_valid, llr_valid}))
   ) u_check (
       .o_clk    (clk),
       .o_rst_n  (rst_n),
-      .i_control({result_ready, bypass_ready, refund_valid, llr_valid, held_epochs}),
-      .i_quiet  ({refund_valid, llr_valid, held_epochs})
+      .i_control({result_ready, bypass_ready, refund_valid, llr_valid}),
+      .i_quiet  ({refund_valid, llr_valid})
   );
 
   // INPUT DRIVE
   initial begin
     // Every flop starts unknown, and so do the result and bypass payloads.
-    epoch = '0;
+    abort = '0;
     result_valid = '0;
     result = 'x;
     bypass_valid = 1'b0;

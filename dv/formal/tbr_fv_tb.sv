@@ -417,14 +417,27 @@ module tbr_fv_tb;
       .i_abort    (ing_abort)
   );
 
-  // LLR ARBITRATION
-  // Results are empty records, so the datapath idles while the grants are checked.
-  logic    [NUM_ENGINES-1:0] llr_valid;
-  logic                      llr_bypass_valid;
-  logic                      llr_out_ready;
-  result_t [NUM_ENGINES-1:0] llr_result;
-  re_tag_t                   llr_bypass;
-  int                        llr_grants = 0;
+  // LLR ARBITRATION AND STALE RECORDS
+  // Results are empty records, so the datapath idles while the grants and the
+  // stale flags are checked. Some records are offered stale, and some carry a
+  // carrier that the small build lacks.
+  logic    [NUM_CARRIERS-1:0] llr_abort;
+  logic    [ NUM_ENGINES-1:0] llr_valid;
+  logic                       llr_bypass_valid;
+  logic                       llr_out_ready;
+  result_t [ NUM_ENGINES-1:0] llr_result;
+  re_tag_t                    llr_bypass;
+  int                         llr_grants = 0;
+  int                         llr_stale_left = 0;
+
+  function automatic re_tag_t llr_random_tag();
+    re_tag_t tag;
+    tag = '0;
+    tag.erased = 1'b1;
+    tag.carrier = CAR_IDX_W'((NUM_CARRIERS > 1 || $urandom_range(15) == 0) ? $urandom_range(1) : 0);
+    tag.stale = ($urandom_range(7) == 0);
+    return tag;
+  endfunction
 
   always @(negedge clk) begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -436,11 +449,14 @@ module tbr_fv_tb;
       llr_bypass_valid = ($urandom_range(3) == 0);
     end
     llr_out_ready = ($urandom_range(3) != 0);
+    llr_abort = '0;
+    if ($urandom_range(15) == 0) begin
+      llr_abort = NUM_CARRIERS'($urandom_range(1, 2 ** NUM_CARRIERS - 1));
+    end
     llr_result = '0;
-    llr_bypass = '0;
-    llr_bypass.erased = 1'b1;
+    llr_bypass = llr_random_tag();
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      llr_result[e].tag.erased = 1'b1;
+      llr_result[e].tag = llr_random_tag();
     end
   end
 
@@ -451,13 +467,26 @@ module tbr_fv_tb;
       if (u_llr.u_llr.u_fv_arb.wait_r == 3'(NUM_ENGINES) && |u_llr.u_llr.u_fv_arb.grant) begin
         llr_grants <= llr_grants + 1;
       end
+      if (u_llr.pop && u_llr.llr.tag.stale) begin
+        llr_stale_left <= llr_stale_left + 1;
+      end
+    end
+  end
+
+  // Checked a cycle before the end of the run, which stops the bench
+  initial begin
+    wait (cycle == CYCLES - 1);
+    $display("stale LLR records left %0d", llr_stale_left);
+    if (llr_stale_left == 0) begin
+      $display("TEST FAILED: no LLR record left stale");
+      $fatal(1);
     end
   end
 
   tbr_fv_llr u_llr (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_epoch       ('0),
+      .i_abort       (llr_abort),
       .i_result_valid(llr_valid),
       .i_result      (llr_result),
       .i_bypass_valid(llr_bypass_valid),

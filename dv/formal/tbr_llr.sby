@@ -4,7 +4,8 @@ large
 
 [options]
 # Both builds at their own engine counts, because the fairness bound is NUM_ENGINES. The
-# strengthening assertions of the checker make the induction close at depth 2.
+# strengthening assertions of the arbitration checker and of the stale model make the
+# induction close at depth 2.
 mode prove
 depth 2
 

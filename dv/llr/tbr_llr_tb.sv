@@ -26,25 +26,23 @@ module tbr_llr_tb;
   end
 
   // DUT
-  logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
-  logic     [ NUM_ENGINES-1:0]              result_valid;
-  logic     [ NUM_ENGINES-1:0]              result_ready;
-  result_t  [ NUM_ENGINES-1:0]              result;
-  logic                                     bypass_valid;
-  logic                                     bypass_ready;
-  re_tag_t                                  bypass;
-  logic                                     refund_valid;
-  refund_t                                  refund;
-  logic                                     llr_valid;
-  logic                                     llr_ready;
-  llr_rec_t                                 llr;
-
-  epoch_set_t held_epochs;  // read by tbr_cmd, not here
+  logic     [NUM_CARRIERS-1:0] abort;
+  logic     [ NUM_ENGINES-1:0] result_valid;
+  logic     [ NUM_ENGINES-1:0] result_ready;
+  result_t  [ NUM_ENGINES-1:0] result;
+  logic                        bypass_valid;
+  logic                        bypass_ready;
+  re_tag_t                     bypass;
+  logic                        refund_valid;
+  refund_t                     refund;
+  logic                        llr_valid;
+  logic                        llr_ready;
+  llr_rec_t                    llr;
 
   tbr_llr u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_epoch       (epoch),
+      .i_abort       (abort),
       .i_result_valid(result_valid),
       .o_result_ready(result_ready),
       .i_result      (result),
@@ -55,8 +53,7 @@ module tbr_llr_tb;
       .o_refund      (refund),
       .o_llr_valid   (llr_valid),
       .i_llr_ready   (llr_ready),
-      .o_llr         (llr),
-      .o_held_epochs (held_epochs)
+      .o_llr         (llr)
   );
 
   // RANDOM SOURCE
@@ -112,6 +109,10 @@ module tbr_llr_tb;
     int      order[MAX_LAYERS];
     tag = '0;
     tag.carrier = CAR_IDX_W'(draw(NUM_CARRIERS));
+    // Now and then a carrier that the small build lacks
+    if (NUM_CARRIERS == 1 && chance(1)) begin
+      tag.carrier = CAR_IDX_W'(1);
+    end
     tag.slot = SLOT_W'(draw(REORDER_DEPTH));
     tag.symbol = SYMBOL_W'(draw(14));
     tag.sc = SC_W'(draw(MAX_SC));
@@ -249,10 +250,14 @@ module tbr_llr_tb;
   endtask
 
   // DRIVERS
-  // A record is offered with its carrier's epoch, or now and then a stale one.
-  // An abort while it waits makes it stale as well.
-  function automatic logic [EPOCH_W-1:0] offer_epoch(input logic [CAR_IDX_W-1:0] carrier);
-    return chance(6) ? epoch[carrier] + EPOCH_W'(1 + draw(7)) : epoch[carrier];
+  function automatic logic aborted(input logic [CAR_IDX_W-1:0] carrier);
+    return (int'(carrier) < NUM_CARRIERS) && abort[carrier];
+  endfunction
+
+  // Now and then a record is stale when it is offered. An abort in the cycle
+  // it is written, or while it waits, makes it stale as in an engine.
+  function automatic logic offer_stale(input logic [CAR_IDX_W-1:0] carrier);
+    return chance(6) || aborted(carrier);
   endfunction
 
   // An offer stays up until it is taken, as the handshake requires.
@@ -275,11 +280,13 @@ module tbr_llr_tb;
             )) begin
           result_t offer;
           offer = engine_queue[e][0];
-          offer.tag.epoch = offer_epoch(offer.tag.carrier);
+          offer.tag.stale = offer_stale(offer.tag.carrier);
           result_valid[e] <= 1'b1;
           result[e] <= offer;
         end else if (taken) begin
           result_valid[e] <= 1'b0;
+        end else if (aborted(result[e].tag.carrier)) begin
+          result[e].tag.stale <= 1'b1;
         end
       end
       begin
@@ -291,11 +298,13 @@ module tbr_llr_tb;
         if ((taken || !bypass_valid) && bypass_queue.size() > 0 && chance(offer_percent)) begin
           re_tag_t offer;
           offer = bypass_queue[0];
-          offer.epoch = offer_epoch(offer.carrier);
+          offer.stale = offer_stale(offer.carrier);
           bypass_valid <= 1'b1;
           bypass <= offer;
         end else if (taken) begin
           bypass_valid <= 1'b0;
+        end else if (aborted(bypass.carrier)) begin
+          bypass.stale <= 1'b1;
         end
       end
     end
@@ -305,14 +314,14 @@ module tbr_llr_tb;
     llr_ready <= chance(ready_percent);
   end
 
-  // Occasional aborts make records in flight stale
+  // Abort pulses of one or both carriers, now and then on consecutive cycles
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      epoch <= '0;
-    end else if (chance(1)) begin
-      int c;
-      c = int'(draw(NUM_CARRIERS));
-      epoch[c] <= epoch[c] + 1'b1;
+      abort <= '0;
+    end else if (chance((abort != '0) ? 30 : 2)) begin
+      abort <= NUM_CARRIERS'(1 + draw((1 << NUM_CARRIERS) - 1));
+    end else begin
+      abort <= '0;
     end
   end
 
@@ -325,6 +334,13 @@ module tbr_llr_tb;
   int       stale_seen;
   int       taken_count;
   int       cycle;
+
+  // Records made stale inside the unit, by where the abort found them
+  int       stale_at_take;
+  int       stale_in_pipeline;
+  int       stale_at_output;  // head of the output FIFO
+  int       stale_behind_output;  // second entry of the output FIFO
+  int       stale_left;
 
   // Cover counts, so that a flavour that stops reaching the DUT fails the test
   int       clipped_seen;
@@ -342,10 +358,7 @@ module tbr_llr_tb;
   int       burst_last;
 
   function automatic bit is_stale(input re_tag_t tag);
-    if (int'(tag.carrier) >= NUM_CARRIERS) begin
-      return 1'b1;
-    end
-    return tag.epoch != epoch[tag.carrier];
+    return (int'(tag.carrier) >= NUM_CARRIERS) || tag.stale;
   endfunction
 
   task automatic error(input string message);
@@ -355,17 +368,26 @@ module tbr_llr_tb;
     end
   endtask
 
-  // A record waiting at the output is in the held epochs a cycle later
-  logic    llr_seen_r;
-  re_tag_t llr_tag_r;
-
-  always @(posedge i_clk) begin
-    if (i_rst_n && llr_seen_r && !held_epochs[int'(llr_tag_r.carrier)][llr_tag_r.epoch]) begin
-      error($sformatf("epoch %0d of a waiting LLR record not held", llr_tag_r.epoch));
+  // Every record still owed when an abort of its carrier pulses must leave
+  // stale. The output FIFO's count, read only to sort the cover counts, tells
+  // which of them the abort found in the FIFO.
+  task automatic mark_aborted(input logic just_taken, input logic just_left);
+    for (int n = 0; n < expected_queue.size(); n++) begin
+      int position;
+      position = n + int'(just_left);
+      if (aborted(expected_queue[n].tag.carrier) && !expected_queue[n].tag.stale) begin
+        expected_queue[n].tag.stale = 1'b1;
+        if (position < int'(u_dut.fifo_count)) begin
+          if (position == 0) stale_at_output++;
+          else stale_behind_output++;
+        end else if (just_taken && n == expected_queue.size() - 1) begin
+          stale_at_take++;
+        end else begin
+          stale_in_pipeline++;
+        end
+      end
     end
-    llr_seen_r <= i_rst_n && llr_valid;
-    llr_tag_r  <= llr.tag;
-  end
+  endtask
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -423,18 +445,6 @@ module tbr_llr_tb;
         burst_takes++;
       end
 
-      refund_expected <= 1'b0;
-      if (any_taken && is_stale(taken_result.tag)) begin
-        stale_seen++;
-      end else if (any_taken) begin
-        tbr_dpi_llr(SMALL, taken_result, model_out);
-        expected_queue.push_back(llr_rec_t'(model_out));
-        refund_expected <= 1'b1;
-        refund_expected_value.carrier <= taken_result.tag.carrier;
-        refund_expected_value.slot <= taken_result.tag.slot;
-        refund_expected_value.used <= taken_bypass ? '0 : taken_result.used;
-      end
-
       // Refund of the record taken last cycle
       if (refund_valid != refund_expected) begin
         error($sformatf("refund valid %0d, expected %0d", refund_valid, refund_expected));
@@ -442,7 +452,8 @@ module tbr_llr_tb;
         error($sformatf("refund %h, expected %h", refund, refund_expected_value));
       end
 
-      // LLR records, in the order they were taken
+      // LLR records, in the order they were taken. An abort in this cycle
+      // comes too late for the record that leaves in it.
       if (llr_valid && llr_ready) begin
         if (expected_queue.size() == 0) begin
           error("LLR record with none expected");
@@ -450,6 +461,7 @@ module tbr_llr_tb;
           llr_rec_t expected;
           expected = expected_queue.pop_front();
           compared++;
+          if (expected.tag.stale) stale_left++;
           for (int n = 0; n < LLR_BYTES; n++) begin
             if (!llr.tag.sat && (llr.llr[n] == 8'sd127 || llr.llr[n] == -8'sd127)) clipped_seen++;
             if (llr.tag.sat && (llr.llr[n] == 8'sd31 || llr.llr[n] == -8'sd31)) attenuated_seen++;
@@ -462,6 +474,21 @@ module tbr_llr_tb;
           end
         end
       end
+
+      // A stale record is dropped with no refund. One taken in the cycle of an
+      // abort is refunded and leaves stale.
+      refund_expected <= 1'b0;
+      if (any_taken && is_stale(taken_result.tag)) begin
+        stale_seen++;
+      end else if (any_taken) begin
+        tbr_dpi_llr(SMALL, taken_result, model_out);
+        expected_queue.push_back(llr_rec_t'(model_out));
+        refund_expected <= 1'b1;
+        refund_expected_value.carrier <= taken_result.tag.carrier;
+        refund_expected_value.slot <= taken_result.tag.slot;
+        refund_expected_value.used <= taken_bypass ? '0 : taken_result.used;
+      end
+      mark_aborted(any_taken && !is_stale(taken_result.tag), llr_valid && llr_ready);
     end
   end
 
@@ -482,6 +509,11 @@ module tbr_llr_tb;
     passed = '{default: 0};
     compared = 0;
     stale_seen = 0;
+    stale_at_take = 0;
+    stale_in_pipeline = 0;
+    stale_at_output = 0;
+    stale_behind_output = 0;
+    stale_left = 0;
     taken_count = 0;
     generated = 0;
     fill_queues();
@@ -552,15 +584,22 @@ module tbr_llr_tb;
     if (expected_queue.size() != 0)
       error($sformatf("%0d LLR records missing", expected_queue.size()));
     if (compared < generated / 2) error($sformatf("only %0d records compared", compared));
-    if (stale_seen == 0) error("no stale record was exercised");
+    if (stale_seen == 0) error("no stale record was offered");
+    if (stale_at_take == 0) error("no abort met a record in the cycle it was taken");
+    if (stale_in_pipeline == 0) error("no abort met a record in the pipeline");
+    if (stale_at_output == 0) error("no abort met a record at the output");
+    if (stale_behind_output == 0) error("no abort met a record behind the output");
     if (clipped_seen == 0) error("no clipped bit was exercised");
     if (attenuated_seen == 0) error("no attenuated clipped bit was exercised");
     if (rank_seen == 0) error("no rank-flagged RE was exercised");
     if (erased_seen == 0) error("no erased RE was exercised");
     if (crowded_cycles == 0) error("never more than one requester at once");
     if (idle_ready_cycles == 0) error("no ready was seen without its valid");
-    $display("%0d records, %0d compared, %0d stale, %0d cycles", generated, compared, stale_seen,
-             cycle);
+    $display("%0d records, %0d compared, %0d stale when offered, %0d cycles", generated, compared,
+             stale_seen, cycle);
+    $display("aborted: %0d at take, %0d in the pipeline, %0d at the output, %0d behind it",
+             stale_at_take, stale_in_pipeline, stale_at_output, stale_behind_output);
+    $display("%0d stale records left the unit", stale_left);
     $display("covered: %0d clipped bytes, %0d attenuated clipped bytes, %0d rank-flagged REs",
              clipped_seen, attenuated_seen, rank_seen);
     $display("covered: %0d erased REs, %0d cycles with several requesters", erased_seen,

@@ -184,11 +184,8 @@ then follow as in the interface note, checked one a cycle for kind and for
 group index (``TUSER[5:2]`` equal to the group count within the symbol,
 modulo 16).
 
-The job carries:
-
-* the carrier and the descriptor of the matched entry,
-* the job index of entry 0 in the cycle it is claimed,
-* the epoch of the carrier in the cycle the header is accepted.
+The job carries the carrier and the descriptor of the matched entry, and the
+job index of entry 0 in the cycle it is claimed.
 
 Records
 ~~~~~~~
@@ -204,8 +201,8 @@ record.
 Record field              Value
 ========================  ==========================================================
 ``job``                   Job of the symbol. Erased REs of an entry closed out
-                          ahead of a match carry that entry's descriptor, its job
-                          index and the epoch of the header
+                          ahead of a match carry that entry's descriptor and its
+                          job index
 ``group_id``              Count of group records emitted since reset, over both
                           carriers, modulo 16
 ``h[r][l]``               Channel word 4r + l. Zero for r at or above rx, or l at
@@ -291,12 +288,17 @@ changes:
 * Work for the other carrier goes on, so a close-out of a's symbol continues
   when only c is aborted.
 
-``o_abort_done[c]`` pulses in cycle t + 1. Records of c issued before the
-abort carry the old epoch and are discarded downstream.
+``o_abort_done[c]`` pulses in cycle t + 1.
 
 The RE buffer is not emptied by an abort. The staged-beat register in front
-of it drives ``o_rec_count``, ``o_rec_carrier`` and ``o_rec_epoch``, so every
-record that enters the buffer is counted by tbr_cmd from that register on.
+of it drives ``o_rec_count`` and ``o_rec_carrier``, so tbr_cmd counts every
+record in the cycle it enters the buffer. No record of c is counted after
+cycle t for a header accepted at or before t. This covers the open symbol and
+its missing REs, the entries closed out ahead of a waiting header, and the
+waiting header itself. The records of c counted up to cycle t leave the
+buffer in order, ahead of every later record of c, and are among those that
+tbr_disp drops by the count tbr_cmd takes at the abort. The rule is checked
+in simulation by ``a_abort_fence`` and at the ports by the tbr_ing proof.
 
 Rate
 ~~~~

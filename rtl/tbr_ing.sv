@@ -13,13 +13,12 @@ module tbr_ing
     input  logic [IN_USER_W-1:0] i_s_tuser,
 
     // DESCRIPTORS AND ABORT
-    input  desc_view_t [NUM_CARRIERS-1:0]              i_desc_view,
-    output logic       [NUM_CARRIERS-1:0]              o_desc_pop,
-    input  logic       [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
-    input  logic       [NUM_CARRIERS-1:0]              i_abort,
-    output logic       [NUM_CARRIERS-1:0]              o_abort_done,
-    output logic       [NUM_CARRIERS-1:0]              o_framing_inc,
-    output logic                                       o_block_framing_inc,
+    input  desc_view_t [NUM_CARRIERS-1:0] i_desc_view,
+    output logic       [NUM_CARRIERS-1:0] o_desc_pop,
+    input  logic       [NUM_CARRIERS-1:0] i_abort,
+    output logic       [NUM_CARRIERS-1:0] o_abort_done,
+    output logic       [NUM_CARRIERS-1:0] o_framing_inc,
+    output logic                          o_block_framing_inc,
 
     // RECORDS
     output logic     o_grp_valid,
@@ -29,10 +28,9 @@ module tbr_ing
     input  logic     i_re_ready,
     output re_rec_t  o_re,
 
-    // RE RECORDS ISSUED, FOR THE ABORT EPOCH COUNT
+    // RE RECORDS ENTERING THE RE BUFFER
     output logic [          1:0] o_rec_count,
-    output logic [CAR_IDX_W-1:0] o_rec_carrier,
-    output logic [  EPOCH_W-1:0] o_rec_epoch
+    output logic [CAR_IDX_W-1:0] o_rec_carrier
 );
 
   // CONSTANTS
@@ -96,8 +94,6 @@ module tbr_ing
   logic         [       EXP_W-1:0]             hdr_exp_nxt;
   logic         [    SIGMA2_W-1:0]             hdr_sigma2_r;
   logic         [    SIGMA2_W-1:0]             hdr_sigma2_nxt;
-  logic         [     EPOCH_W-1:0]             hdr_epoch_r;
-  logic         [     EPOCH_W-1:0]             hdr_epoch_nxt;
   logic                                        hdr_tlast_r;
   logic                                        hdr_tlast_nxt;
   logic                                        hdr_drop_r;
@@ -140,7 +136,6 @@ module tbr_ing
   logic         [  DESC_DEPTH-1:0]             live_valid;
   desc_t        [  DESC_DEPTH-1:0]             live_entry;
   logic                                        live_abort;
-  logic         [     EPOCH_W-1:0]             live_epoch;
   logic                                        live_found;
   logic         [      QIDX_W-1:0]             live_ahead;
   beat_kind_e                                  expect_kind;
@@ -159,7 +154,6 @@ module tbr_ing
   logic         [      QIDX_W-1:0]             step_ahead;
   logic         [       EXP_W-1:0]             step_exp;
   logic         [    SIGMA2_W-1:0]             step_sigma2;
-  logic         [     EPOCH_W-1:0]             step_epoch;
   logic                                        step_tlast;
   logic                                        step_drop;
   logic                                        step_job;
@@ -207,7 +201,6 @@ module tbr_ing
     live_valid = '0;
     live_entry = '0;
     live_abort = 1'b0;
-    live_epoch = '0;
     step_job = 1'b0;
     step_entry = '0;
     step_built = 1'b0;
@@ -221,7 +214,6 @@ module tbr_ing
         live_valid = view[c].valid;
         live_entry = view[c].entry;
         live_abort = i_abort[c];
-        live_epoch = i_epoch[c];
       end
       if (step_car == CAR_IDX_W'(c)) begin
         step_job       = view[c].job;
@@ -281,7 +273,6 @@ module tbr_ing
     step_ahead  = hdr_ahead_r;
     step_exp    = hdr_exp_r;
     step_sigma2 = hdr_sigma2_r;
-    step_epoch  = hdr_epoch_r;
     step_tlast  = hdr_tlast_r;
     step_drop   = hdr_drop_r || hdr_abort;
     if (state_r == ST_HEADER) begin
@@ -293,7 +284,6 @@ module tbr_ing
       step_ahead  = live_ahead;
       step_exp    = live_exp;
       step_sigma2 = live_sigma2;
-      step_epoch  = live_epoch;
       step_tlast  = i_s_tlast;
       step_drop   = live_abort;
     end
@@ -319,7 +309,6 @@ module tbr_ing
     hdr_ahead_nxt     = hdr_ahead_r;
     hdr_exp_nxt       = hdr_exp_r;
     hdr_sigma2_nxt    = hdr_sigma2_r;
-    hdr_epoch_nxt     = hdr_epoch_r;
     hdr_tlast_nxt     = hdr_tlast_r;
     hdr_drop_nxt      = hdr_drop_r || hdr_abort;
     close_job_nxt     = close_job_r;
@@ -352,7 +341,6 @@ module tbr_ing
         hdr_ahead_nxt  = live_ahead;
         hdr_exp_nxt    = live_exp;
         hdr_sigma2_nxt = live_sigma2;
-        hdr_epoch_nxt  = live_epoch;
         hdr_tlast_nxt  = i_s_tlast;
         hdr_drop_nxt   = live_abort;
       end
@@ -468,7 +456,6 @@ module tbr_ing
           framing_nxt           = step_onehot;
           close_job_nxt.carrier = step_car;
           close_job_nxt.job     = step_job;
-          close_job_nxt.epoch   = step_epoch;
           close_job_nxt.desc    = step_entry;
           ret_nxt               = ST_HEADER;
           state_nxt             = ST_CLOSE;
@@ -477,13 +464,11 @@ module tbr_ing
           hdr_ahead_nxt         = step_ahead - 1'b1;
           hdr_exp_nxt           = step_exp;
           hdr_sigma2_nxt        = step_sigma2;
-          hdr_epoch_nxt         = step_epoch;
           hdr_tlast_nxt         = step_tlast;
           hdr_drop_nxt          = 1'b0;
         end else begin
           job_nxt.carrier = step_car;
           job_nxt.job     = step_job;
-          job_nxt.epoch   = step_epoch;
           job_nxt.desc    = step_entry;
           exp_nxt         = step_exp;
           sigma2_nxt      = step_sigma2;
@@ -556,7 +541,6 @@ module tbr_ing
     cov_r        <= cov_nxt;
     hdr_exp_r    <= hdr_exp_nxt;
     hdr_sigma2_r <= hdr_sigma2_nxt;
-    hdr_epoch_r  <= hdr_epoch_nxt;
     close_job_r  <= close_job_nxt;
   end
 
@@ -633,11 +617,45 @@ module tbr_ing
       .o_re             (o_re),
       .o_rec_count      (o_rec_count),
       .o_rec_carrier    (o_rec_carrier),
-      .o_rec_epoch      (o_rec_epoch)
+      .i_abort          (i_abort)
   );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A carrier is cut from its abort until a job is claimed for a header
+  // accepted after the abort. No RE of a cut carrier may be staged, so nothing
+  // of a job begun at or before the abort is counted after it.
+  logic [NUM_CARRIERS-1:0] chk_cut_r;
+  logic [NUM_CARRIERS-1:0] chk_header_r;  // header accepted since the abort
+  logic [NUM_CARRIERS-1:0] chk_header_now;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      chk_header_now[c] = accept && is_header && live_car == CAR_IDX_W'(c);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_cut_r    <= '0;
+      chk_header_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (i_abort[c]) begin
+          chk_cut_r[c]    <= 1'b1;
+          chk_header_r[c] <= 1'b0;
+        end else begin
+          if (chk_header_now[c]) begin
+            chk_header_r[c] <= 1'b1;
+          end
+          if (pop_nxt[c] && (chk_header_r[c] || chk_header_now[c])) begin
+            chk_cut_r[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   a_busy_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {ST_HEADER, ST_CLOSE} |-> !o_s_tready);
@@ -646,6 +664,9 @@ module tbr_ing
     a_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pop_nxt[c] |-> view[c].valid[0] && !i_abort[c]);
+    a_abort_fence :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_load && stage_job.carrier == CAR_IDX_W'(c) |-> !i_abort[c] && !chk_cut_r[c]);
   end
 `endif
 

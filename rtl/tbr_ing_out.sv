@@ -33,7 +33,9 @@ module tbr_ing_out
     // RE RECORDS ENTERING THE BUFFER
     output logic [          1:0] o_rec_count,
     output logic [CAR_IDX_W-1:0] o_rec_carrier,
-    output logic [  EPOCH_W-1:0] o_rec_epoch
+
+    // ABORT, READ BY THE ASSERTIONS ONLY
+    input logic [NUM_CARRIERS-1:0] i_abort
 );
 
   // CONSTANTS
@@ -214,7 +216,6 @@ module tbr_ing_out
 
   assign o_rec_count = beat_valid_r ? (beat_two_r ? 2'd2 : 2'd1) : 2'd0;
   assign o_rec_carrier = beat_job_r.carrier;
-  assign o_rec_epoch = beat_job_r.epoch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,25 +260,30 @@ module tbr_ing_out
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic  [NUM_CARRIERS-1:0]               chk_open_r;
+  localparam int CHK_FILL_W = $clog2(RE_DEPTH + 1);
+
+  logic  [NUM_CARRIERS-1:0]               chk_open_r;  // job entered without its last RE
+  logic  [NUM_CARRIERS-1:0]               chk_cut_r;  // aborted since its last RE entered
+  logic                                   chk_enter_start;
+  logic  [    RE_DEPTH-1:0]               chk_start_r;  // job start per buffered RE, oldest first
+  logic  [    RE_DEPTH-1:0]               chk_start_nxt;
+  logic  [  CHK_FILL_W-1:0]               chk_fill_r;
+  logic  [  CHK_FILL_W-1:0]               chk_fill_nxt;
   logic  [NUM_CARRIERS-1:0][NUM_RE_W-1:0] chk_idx_r;
-  logic  [NUM_CARRIERS-1:0][ EPOCH_W-1:0] chk_epoch_r;
   logic  [NUM_CARRIERS-1:0]               chk_job_r;
   desc_t [NUM_CARRIERS-1:0]               chk_desc_r;
   logic  [    NUM_RE_W-1:0]               chk_expect;
   logic                                   chk_same_job;
 
-  // Index the next RE of each carrier's job should have. A new epoch or a new
-  // descriptor starts a new job, because an abort may cut a job short, and
-  // after eight aborts the epoch alone can match the cut job again.
+  // Job starts, marked as the REs enter
+  // An RE of carrier c that enters after an abort of c belongs to a later job
+  // (a_abort_fence in tbr_ing), so the abort ends the job here even when its
+  // last RE never came.
   always_comb begin
-    chk_expect   = '0;
-    chk_same_job = 1'b1;
+    chk_enter_start = 1'b0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (o_re.job.carrier == CAR_IDX_W'(c) && chk_open_r[c] &&
-          chk_epoch_r[c] == o_re.job.epoch && chk_desc_r[c] == o_re.job.desc) begin
-        chk_expect   = chk_idx_r[c];
-        chk_same_job = chk_job_r[c] == o_re.job.job;
+      if (beat_job_r.carrier == CAR_IDX_W'(c)) begin
+        chk_enter_start = !chk_open_r[c] || chk_cut_r[c];
       end
     end
   end
@@ -285,14 +291,70 @@ module tbr_ing_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chk_open_r <= '0;
-    end else if (re_fire) begin
+      chk_cut_r  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (beat_valid_r && beat_job_r.carrier == CAR_IDX_W'(c)) begin
+          chk_open_r[c] <= !stage_rec[beat_two_r].pos.last;
+          chk_cut_r[c]  <= 1'b0;
+        end
+        if (i_abort[c]) begin
+          chk_cut_r[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Start flags in buffer order
+  always_comb begin
+    chk_start_nxt = chk_start_r;
+    chk_fill_nxt  = chk_fill_r;
+    if (advance) begin
+      chk_start_nxt = chk_start_r >> 1;
+      chk_fill_nxt  = chk_fill_r - 1'b1;
+    end
+    if (beat_valid_r) begin
+      for (int i = 0; i < RE_DEPTH; i++) begin
+        if (CHK_FILL_W'(i) == chk_fill_nxt) begin
+          chk_start_nxt[i] = chk_enter_start;
+        end
+        if (CHK_FILL_W'(i) == chk_fill_nxt + 1'b1 && beat_two_r) begin
+          chk_start_nxt[i] = 1'b0;
+        end
+      end
+      chk_fill_nxt = chk_fill_nxt + CHK_FILL_W'(o_rec_count);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_start_r <= '0;
+      chk_fill_r  <= '0;
+    end else begin
+      chk_start_r <= chk_start_nxt;
+      chk_fill_r  <= chk_fill_nxt;
+    end
+  end
+
+  // Index the RE at the head should have
+  always_comb begin
+    chk_expect   = '0;
+    chk_same_job = 1'b1;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (o_re.job.carrier == CAR_IDX_W'(c) && !chk_start_r[0]) begin
+        chk_expect   = chk_idx_r[c];
+        chk_same_job = chk_job_r[c] == o_re.job.job && chk_desc_r[c] == o_re.job.desc;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (re_fire) begin
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (o_re.job.carrier == CAR_IDX_W'(c)) begin
-          chk_open_r[c]  <= !o_re.pos.last;
-          chk_idx_r[c]   <= chk_expect + 1'b1;
-          chk_epoch_r[c] <= o_re.job.epoch;
-          chk_job_r[c]   <= o_re.job.job;
-          chk_desc_r[c]  <= o_re.job.desc;
+          chk_idx_r[c]  <= chk_expect + 1'b1;
+          chk_job_r[c]  <= o_re.job.job;
+          chk_desc_r[c] <= o_re.job.desc;
         end
       end
     end
@@ -316,6 +378,9 @@ module tbr_ing_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grp_push |-> grp_ready);
   a_lane_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_push & ~lane_ready) == '0);
+  a_buffer_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    CHK_FILL_W'(lane_count[0]) + CHK_FILL_W'(lane_count[1]) == chk_fill_r);
   a_re_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     re_fire |-> o_re.pos.sc == o_re.job.desc.first_sc + chk_expect && chk_same_job);

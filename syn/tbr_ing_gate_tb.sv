@@ -2,30 +2,28 @@
 module tbr_ing_gate_tb;
   import tbr_pkg::*;
 
-  logic                                                          clk;
-  logic                                                          rst_n;
-  logic                                                          s_tvalid;
-  logic                                                          s_tready;
-  logic       [                         AXIS_W-1:0]              s_tdata;
-  logic                                                          s_tlast;
-  logic       [                      IN_USER_W-1:0]              s_tuser;
-  logic       [NUM_CARRIERS*$bits(desc_view_t)-1:0]              desc_view;
-  logic       [                   NUM_CARRIERS-1:0]              desc_pop;
-  logic       [                   NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
-  logic       [                   NUM_CARRIERS-1:0]              abort;
-  logic       [                   NUM_CARRIERS-1:0]              abort_done;
-  logic       [                   NUM_CARRIERS-1:0]              framing_inc;
-  logic                                                          block_framing_inc;
-  logic                                                          grp_valid;
-  logic                                                          grp_ready;
-  logic       [               $bits(grp_rec_t)-1:0]              grp;
-  logic                                                          re_valid;
-  logic                                                          re_ready;
-  logic       [                $bits(re_rec_t)-1:0]              re;
-  logic       [                                1:0]              rec_count;
-  logic       [                      CAR_IDX_W-1:0]              rec_carrier;
-  logic       [                        EPOCH_W-1:0]              rec_epoch;
-  desc_view_t                                                    empty_view;
+  logic                                             clk;
+  logic                                             rst_n;
+  logic                                             s_tvalid;
+  logic                                             s_tready;
+  logic       [                         AXIS_W-1:0] s_tdata;
+  logic                                             s_tlast;
+  logic       [                      IN_USER_W-1:0] s_tuser;
+  logic       [NUM_CARRIERS*$bits(desc_view_t)-1:0] desc_view;
+  logic       [                   NUM_CARRIERS-1:0] desc_pop;
+  logic       [                   NUM_CARRIERS-1:0] abort;
+  logic       [                   NUM_CARRIERS-1:0] abort_done;
+  logic       [                   NUM_CARRIERS-1:0] framing_inc;
+  logic                                             block_framing_inc;
+  logic                                             grp_valid;
+  logic                                             grp_ready;
+  logic       [               $bits(grp_rec_t)-1:0] grp;
+  logic                                             re_valid;
+  logic                                             re_ready;
+  logic       [                $bits(re_rec_t)-1:0] re;
+  logic       [                                1:0] rec_count;
+  logic       [                      CAR_IDX_W-1:0] rec_carrier;
+  desc_view_t                                       empty_view;
 
   tbr_ing u_dut (
       .i_clk              (clk),
@@ -37,7 +35,6 @@ module tbr_ing_gate_tb;
       .i_s_tuser          (s_tuser),
       .i_desc_view        (desc_view),
       .o_desc_pop         (desc_pop),
-      .i_epoch            (epoch),
       .i_abort            (abort),
       .o_abort_done       (abort_done),
       .o_framing_inc      (framing_inc),
@@ -49,14 +46,13 @@ module tbr_ing_gate_tb;
       .i_re_ready         (re_ready),
       .o_re               (re),
       .o_rec_count        (rec_count),
-      .o_rec_carrier      (rec_carrier),
-      .o_rec_epoch        (rec_epoch)
+      .o_rec_carrier      (rec_carrier)
   );
 
   // CONTROL OUTPUTS
   // Group and RE records are payload, qualified by their valids, and the
-  // issued records' tag by their count. No beat and no descriptor arrives, so
-  // nothing may be popped, counted or sent.
+  // counted records' carrier by their count. No beat and no descriptor
+  // arrives, so nothing may be popped, counted or sent.
   tbr_gate_check #(
       .CONTROL_W($bits(
           {
@@ -99,7 +95,6 @@ module tbr_ing_gate_tb;
     empty_view.valid = '0;
     empty_view.job = 1'b0;
     desc_view = {NUM_CARRIERS{empty_view}};
-    epoch = '0;
     abort = '0;
     grp_ready = 1'b1;
     re_ready = 1'b1;

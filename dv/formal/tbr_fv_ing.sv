@@ -17,21 +17,18 @@ module tbr_fv_ing
 
   localparam int STALL_W = $clog2(READY_BOUND + 1);
 
-  logic                                       s_tready;
-  desc_view_t [NUM_CARRIERS-1:0]              desc_view;
-  logic       [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_r;
-  logic       [NUM_CARRIERS-1:0]              desc_pop;
-  logic       [NUM_CARRIERS-1:0]              abort_done;
-  logic       [NUM_CARRIERS-1:0]              framing_inc;
-  logic                                       block_framing_inc;
-  logic                                       grp_valid;
-  grp_rec_t                                   grp;
-  logic                                       re_valid;
-  re_rec_t                                    re;
-
-  logic [1:0] rec_count;  // counted by tbr_cmd, not here
-  logic [CAR_IDX_W-1:0] rec_carrier;
-  logic [EPOCH_W-1:0] rec_epoch;
+  logic                          s_tready;
+  desc_view_t [NUM_CARRIERS-1:0] desc_view;
+  logic       [NUM_CARRIERS-1:0] desc_pop;
+  logic       [NUM_CARRIERS-1:0] abort_done;
+  logic       [NUM_CARRIERS-1:0] framing_inc;
+  logic                          block_framing_inc;
+  logic                          grp_valid;
+  grp_rec_t                      grp;
+  logic                          re_valid;
+  re_rec_t                       re;
+  logic       [             1:0] rec_count;
+  logic       [   CAR_IDX_W-1:0] rec_carrier;
 
   tbr_ing u_ing (
       .i_clk              (i_clk),
@@ -43,7 +40,6 @@ module tbr_fv_ing
       .i_s_tuser          (i_s_tuser),
       .i_desc_view        (desc_view),
       .o_desc_pop         (desc_pop),
-      .i_epoch            (epoch_r),
       .i_abort            (i_abort),
       .o_abort_done       (abort_done),
       .o_framing_inc      (framing_inc),
@@ -55,8 +51,7 @@ module tbr_fv_ing
       .i_re_ready         (1'b1),
       .o_re               (re),
       .o_rec_count        (rec_count),
-      .o_rec_carrier      (rec_carrier),
-      .o_rec_epoch        (rec_epoch)
+      .o_rec_carrier      (rec_carrier)
   );
 
   // DESCRIPTOR QUEUE MODEL
@@ -82,11 +77,9 @@ module tbr_fv_ing
       if (!i_rst_n) begin
         count_r[c] <= '0;
         job_r[c]   <= 1'b0;
-        epoch_r[c] <= '0;
       end else begin
         if (i_abort[c]) begin
           count_r[c] <= '0;
-          epoch_r[c] <= epoch_r[c] + 1'b1;
         end else begin
           count_r[c] <= count_r[c] + QCOUNT_W'(push[c]) - QCOUNT_W'(desc_pop[c]);
         end
@@ -129,6 +122,38 @@ module tbr_fv_ing
     end
   end
 
+  // ABORT FENCE
+  // A carrier is cut from its abort until an entry is popped for a header
+  // accepted after the abort. An RE of a cut carrier entering the RE buffer
+  // would belong to a job begun at or before the abort. The pop is a cycle
+  // behind its claim, so a header accepted in the claim's cycle still counts.
+  logic [NUM_CARRIERS-1:0] cut_r;
+  logic [NUM_CARRIERS-1:0] header_r;  // header accepted since the abort
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_fence
+    logic header;
+
+    assign header = i_s_tvalid && s_tready && beat_kind_e'(i_s_tuser[1:0]) == BEAT_HEADER &&
+        i_s_tdata[CAR_IDX_W-1:0] == CAR_IDX_W'(c);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cut_r[c]    <= 1'b0;
+        header_r[c] <= 1'b0;
+      end else if (i_abort[c]) begin
+        cut_r[c]    <= 1'b1;
+        header_r[c] <= 1'b0;
+      end else begin
+        if (header) begin
+          header_r[c] <= 1'b1;
+        end
+        if (desc_pop[c] && header_r[c]) begin
+          cut_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // STALL COUNT
   logic [STALL_W-1:0] stall_r;
 
@@ -156,6 +181,12 @@ module tbr_fv_ing
   assert property (@(posedge i_clk) !i_rst_n || stall_r < STALL_W'(READY_BOUND));
   a_ing_pop_valid :
   assert property (@(posedge i_clk) !i_rst_n || pop_ok);
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_fence_formal
+    a_ing_abort_fence :
+    assert property (@(posedge i_clk)
+      !i_rst_n || rec_count == '0 || rec_carrier != CAR_IDX_W'(c) || !cut_r[c]);
+  end
 `else
   m_push :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_push != '0 |-> push_ok);
@@ -165,6 +196,12 @@ module tbr_fv_ing
     !s_tready |-> ##[1:READY_BOUND-1] s_tready);
   a_ing_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |desc_pop |-> pop_ok);
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_fence_sva
+    a_ing_abort_fence :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_count != '0 && rec_carrier == CAR_IDX_W'(c) |-> !cut_r[c]);
+  end
 `endif
 
 endmodule

@@ -378,6 +378,9 @@ module tbr_fv_tb;
   desc_t                    ing_desc;
   logic  [NUM_CARRIERS-1:0] ing_abort;
   int                       ing_pops = 0;
+  int                       ing_cut_active = 0;
+  int                       ing_cut_close = 0;
+  int                       ing_cut_header = 0;
 
   always @(negedge clk) begin
     if (!(ing_tvalid && !u_ing.s_tready) || !rst_n) begin
@@ -401,8 +404,26 @@ module tbr_fv_tb;
     ing_abort = ($urandom_range(499) == 0) ? '1 : '0;
   end
 
+  // Pops, and aborts that end an open symbol, a close-out or a waiting header
   always @(posedge clk) begin
     if (rst_n && |u_ing.desc_pop) ing_pops <= ing_pops + 1;
+    if (rst_n && u_ing.u_ing.job_abort) ing_cut_active <= ing_cut_active + 1;
+    if (rst_n && u_ing.u_ing.close_abort) ing_cut_close <= ing_cut_close + 1;
+    if (rst_n && u_ing.u_ing.step_go && u_ing.u_ing.step_drop && !u_ing.u_ing.accept) begin
+      ing_cut_header <= ing_cut_header + 1;
+    end
+  end
+
+  // The abort fence is exercised only by aborts that end open work, on each of its three paths
+  always @(posedge clk) begin
+    if (cycle == CYCLES - 1) begin
+      $display("ingress aborts of an open symbol %0d, of a close-out %0d, of a waiting header %0d",
+               ing_cut_active, ing_cut_close, ing_cut_header);
+      if (ing_cut_active == 0 || ing_cut_close == 0 || ing_cut_header == 0) begin
+        $display("TEST FAILED: an ingress abort path was never exercised");
+        $fatal(1);
+      end
+    end
   end
 
   tbr_fv_ing u_ing (

@@ -2,9 +2,9 @@
 module tbr_srch
   import tbr_pkg::*, tbr_srch_pkg::*;
 (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic [NUM_CARRIERS-1:0] i_abort,
 
     // LOAD
     input  logic    i_load_valid,
@@ -14,9 +14,7 @@ module tbr_srch
     // RESULT
     output logic    o_result_valid,
     input  logic    i_result_ready,
-    output result_t o_result,
-
-    output epoch_set_t o_held_epochs
+    output result_t o_result
 );
 
   localparam int TID_W = $clog2(THREADS);
@@ -76,15 +74,23 @@ module tbr_srch
   // Records are read field by field, so many of their bits are unused here.
   /* verilator lint_off UNUSEDSIGNAL */
 
-  function automatic logic is_stale(re_tag_t tag, logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch);
-    logic stale;
-    stale = 1'b1;
+  // A carrier that is not built counts as aborted in every cycle.
+  function automatic logic aborted(logic [CAR_IDX_W-1:0] carrier, logic [NUM_CARRIERS-1:0] abort);
+    logic hit;
+    hit = 1'b1;
     for (int car = 0; car < NUM_CARRIERS; car++) begin
-      if (int'(tag.carrier) == car) begin
-        stale = (tag.epoch != epoch[car]);
+      if (int'(carrier) == car) begin
+        hit = abort[car];
       end
     end
-    return stale;
+    return hit;
+  endfunction
+
+  function automatic re_tag_t marked(re_tag_t tag, logic [NUM_CARRIERS-1:0] abort);
+    re_tag_t out;
+    out       = tag;
+    out.stale = tag.stale || aborted(tag.carrier, abort);
+    return out;
   endfunction
 
   function automatic logic precedes(logic absent_l, logic [METRIC_W-1:0] approx_l,
@@ -142,7 +148,7 @@ module tbr_srch
   logic     [BUF_PTR_W-1:0]             buf_rd_r;
 
   // STAGE 1: START A PENDING JOB
-  assign pend_stale = is_stale(pend_r.tag, i_epoch);
+  assign pend_stale = pend_r.tag.stale;
   assign inject     = !ctl1_r.busy && pend_valid_r && !pend_stale;
   assign job1       = ctl1_r.busy ? job_next_r : pend_r;
 
@@ -176,7 +182,7 @@ module tbr_srch
 
   assign expand1 = ctl1.busy && (ctl1.mode != MODE_HOLD);
 
-  // The node is selected by the context registers alone, which keeps the epoch check of the
+  // The node is selected by the context registers alone, which keeps the stale check of the
   // pending job off the slicing path. A started job takes the root either way, and an idle pass
   // is never written.
   assign sel1    = ctl1_r.busy ? ctl1_r.next : NEXT_ROOT;
@@ -352,12 +358,12 @@ module tbr_srch
 
   // Stage 4 reads only the tag and cap, which are taken from the job registers a cycle early.
   always_ff @(posedge i_clk) begin
-    job4_tag_r <= job_r[ctl3_r.tid].tag;
+    job4_tag_r <= marked(job_r[ctl3_r.tid].tag, i_abort);
     job4_cap_r <= job_r[ctl3_r.tid].cap;
   end
 
   assign expand4 = ctl4_r.busy && (ctl4_r.mode != MODE_HOLD);
-  assign stale4 = ctl4_r.busy && is_stale(job4_tag_r, i_epoch);
+  assign stale4 = ctl4_r.busy && job4_tag_r.stale;
   assign first_ok = expand4 && !child_leaves;
   assign first_wins = first_ok && (least4_r.absent || first_inc < least4_r.diff);
   assign next_pre = first_wins ? NEXT_E : least4_r.list;
@@ -469,14 +475,16 @@ module tbr_srch
   // The job of a thread that goes on is read one cycle early, and a loaded job has its
   // diagonal clamped to one LSB, which keeps the job select and the clamp off the slicing path.
   always_ff @(posedge i_clk) begin
-    job_next_r <= job_r[ctl4_r.tid];
+    job_next_r     <= job_r[ctl4_r.tid];
+    job_next_r.tag <= marked(job_r[ctl4_r.tid].tag, i_abort);
   end
 
   // The job is taken whenever the pending register is free or starts, and marked valid only on
   // an accepted load. This keeps the stop decision of stage 4 off the enable of the whole record.
   always_ff @(posedge i_clk) begin
+    pend_r.tag.stale <= pend_r.tag.stale || aborted(pend_r.tag.carrier, i_abort);
     if (i_load_valid && (!pend_valid_r || inject)) begin
-      pend_r.tag   <= i_search.tag;
+      pend_r.tag   <= marked(i_search.tag, i_abort);
       pend_r.cap   <= i_search.cap;
       pend_r.y_hat <= i_search.y_hat;
       for (int layer = 0; layer < MAX_LAYERS; layer++) begin
@@ -491,8 +499,15 @@ module tbr_srch
         end
       end
     end
+
+    // Every thread's job
+    for (int thread = 0; thread < THREADS; thread++) begin
+      job_r[thread].tag.stale <= job_r[thread].tag.stale ||
+          aborted(job_r[thread].tag.carrier, i_abort);
+    end
     if (inject) begin
-      job_r[ctl1_r.tid] <= pend_r;
+      job_r[ctl1_r.tid]     <= pend_r;
+      job_r[ctl1_r.tid].tag <= marked(pend_r.tag, i_abort);
     end
   end
 
@@ -567,8 +582,12 @@ module tbr_srch
   end
 
   always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < BUF_DEPTH; entry++) begin
+      buf_r[entry].tag.stale <= buf_r[entry].tag.stale ||
+          aborted(buf_r[entry].tag.carrier, i_abort);
+    end
     if (retire) begin
-      buf_r[buf_wr_r].tag     <= job4_tag_r;
+      buf_r[buf_wr_r].tag     <= marked(job4_tag_r, i_abort);
       buf_r[buf_wr_r].cap     <= job4_cap_r;
       buf_r[buf_wr_r].used    <= used4;
       buf_r[buf_wr_r].cap_hit <= cap_hit4;
@@ -579,43 +598,10 @@ module tbr_srch
     end
   end
 
-  // EPOCHS IN USE
-  epoch_set_t held_epochs;
-  epoch_set_t held_epochs_r;
-
-  always_comb begin
-    ctl_t [3:0] ctl;
-    ctl = {ctl4_r, ctl3_r, ctl2_r, ctl1_r};
-    held_epochs = '0;
-    if (pend_valid_r) begin
-      held_epochs = held_epochs | epoch_bit(pend_r.tag.carrier, pend_r.tag.epoch);
-    end
-    for (int stage = 0; stage < 4; stage++) begin
-      if (ctl[stage].busy) begin
-        held_epochs = held_epochs |
-            epoch_bit(job_r[ctl[stage].tid].tag.carrier, job_r[ctl[stage].tid].tag.epoch);
-      end
-    end
-    for (int entry = 0; entry < BUF_DEPTH; entry++) begin
-      if (buf_resv_r[entry]) begin
-        held_epochs = held_epochs | epoch_bit(buf_r[entry].tag.carrier, buf_r[entry].tag.epoch);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_epochs_r <= '0;
-    end else begin
-      held_epochs_r <= held_epochs;
-    end
-  end
-
-  assign o_held_epochs = held_epochs_r;
-
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic  least_ok;
+  logic    least_ok;
+  result_t result_fixed;  // the stale flag can rise while the result waits
 
   // Only some fields of these records are read here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -637,6 +623,11 @@ module tbr_srch
     least_ok = !node1.absent && (node1.approx == least_head.approx) && (node1.tie == least_head.tie);
   end
 
+  always_comb begin
+    result_fixed           = o_result;
+    result_fixed.tag.stale = 1'b0;
+  end
+
   a_predecision_is_min :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     expand1 && (ctl1.mode == MODE_NORMAL) && (ctl1.next != NEXT_ROOT) |-> least_ok);
@@ -655,8 +646,11 @@ module tbr_srch
   a_result_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_result_valid && !i_result_ready |=> o_result_valid && $stable(
-      o_result
+      result_fixed
   ));
+  a_result_stays_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_result_valid && !i_result_ready && o_result.tag.stale |=> o_result.tag.stale);
   a_load_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_load_valid && !o_load_ready |=> i_load_valid && $stable(

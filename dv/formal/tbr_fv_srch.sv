@@ -8,7 +8,7 @@ module tbr_fv_srch
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
+    input logic [NUM_CARRIERS-1:0] i_abort,
     input logic i_load_valid,
     input search_t i_search,
     input logic i_result_ready,
@@ -20,19 +20,16 @@ module tbr_fv_srch
   logic    result_valid;
   result_t result;
 
-  epoch_set_t held_epochs;  // read by tbr_cmd, not here
-
   tbr_srch u_srch (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_epoch       (i_epoch),
+      .i_abort       (i_abort),
       .i_load_valid  (i_load_valid),
       .o_load_ready  (load_ready),
       .i_search      (i_search),
       .o_result_valid(result_valid),
       .i_result_ready(i_result_ready),
-      .o_result      (result),
-      .o_held_epochs (held_epochs)
+      .o_result      (result)
   );
 
   // LEGAL JOBS
@@ -67,22 +64,50 @@ module tbr_fv_srch
     search_r <= i_search;
   end
 
+  // ABORTS
+  // A job is stale when it was loaded stale or its carrier was aborted in or after the cycle of
+  // its load. Loads before the latest abort of a carrier have numbers below its mark. The last
+  // load's own state is kept apart, because a job loaded stale has no mark.
+  logic [NUM_CARRIERS-1:0][SC_W-1:0] abort_mark_r;
+  logic                              last_fresh_r;
+  logic [   CAR_IDX_W-1:0]           last_car_r;
+  logic                              result_aborted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_mark_r <= '0;
+      last_fresh_r <= 1'b0;
+    end else begin
+      for (int car = 0; car < NUM_CARRIERS; car++) begin
+        if (i_abort[car]) begin
+          abort_mark_r[car] <= loads_r + SC_W'(load);
+        end
+      end
+      if (load) begin
+        last_fresh_r <= !i_search.tag.stale && !i_abort[i_search.tag.carrier];
+        last_car_r   <= i_search.tag.carrier;
+      end else if (i_abort[last_car_r]) begin
+        last_fresh_r <= 1'b0;
+      end
+    end
+  end
+
+  assign result_aborted = result.tag.sc < abort_mark_r[result.tag.carrier];
+
   // TRACKED JOB
   // The pick is never written, so the solver chooses which load to follow.
   logic [     SC_W-1:0] pick_r;
   logic                 loaded_r;  // the pick was loaded
   logic                 popped_r;  // and its result has left
-  logic                 tracked_stale;
+  logic                 track_stale_r;  // loaded stale or aborted since
+  logic                 track_in_stale_r;  // loaded stale
   logic [CAR_IDX_W-1:0] track_car_r;
-  logic [  EPOCH_W-1:0] track_epoch_r;
   logic                 ready_all_r;  // result ready high since the pick was loaded
   logic [   WAIT_W-1:0] wait_r;
 
   always_ff @(posedge i_clk) begin
     pick_r <= pick_r;
   end
-
-  assign tracked_stale = i_epoch[track_car_r] != track_epoch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !loaded_r) begin
@@ -94,9 +119,15 @@ module tbr_fv_srch
         wait_r <= wait_r + 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (load && loads_r == pick_r) begin
-      track_car_r   <= i_search.tag.carrier;
-      track_epoch_r <= i_search.tag.epoch;
+      track_car_r      <= i_search.tag.carrier;
+      track_in_stale_r <= i_search.tag.stale;
+      track_stale_r    <= i_search.tag.stale || i_abort[i_search.tag.carrier];
+    end else if (i_abort[track_car_r]) begin
+      track_stale_r <= 1'b1;
     end
   end
 
@@ -121,7 +152,7 @@ module tbr_fv_srch
 
   assign bound_ok = !u_srch.expand4 || ({1'b0, u_srch.ctl4_r.iter} + 1'b1) <=
       (ITER_W + 1)'(u_srch.job4_cap_r) + (ITER_W + 1)'({u_srch.job4_tag_r.layers, 1'b0});
-  assign start_ok = !u_srch.inject || (u_srch.pend_r.tag.epoch == i_epoch[u_srch.pend_r.tag.carrier]);
+  assign start_ok = !u_srch.inject || (last_fresh_r && u_srch.pend_r.tag.sc == loads_r - 1'b1);
 
   logic predecided;
   logic least_ok;
@@ -169,23 +200,37 @@ module tbr_fv_srch
   a_srch_result_once :
   assert property (@(posedge i_clk)
     !i_rst_n || wrapped_r || !pop || result.tag.sc != pick_r || (loaded_r && !popped_r));
+  a_srch_stale_result :
+  assert property (@(posedge i_clk)
+    !i_rst_n || wrapped_r || !pop || (result.tag.stale == result_aborted));
+  a_srch_loaded_stale_dropped :
+  assert property (@(posedge i_clk)
+    !i_rst_n || wrapped_r || !pop || result.tag.sc != pick_r || !loaded_r ||
+        !track_in_stale_r);
   c_srch_predecided :
   cover property (@(posedge i_clk) i_rst_n && predecided && u_srch.ctl1.next == 2'd1);
   c_srch_tracked :
   cover property (@(posedge i_clk) i_rst_n && pop && loaded_r && result.tag.sc == pick_r);
+  c_srch_stale_result :
+  cover property (@(posedge i_clk) i_rst_n && pop && result.tag.stale);
 `else
   // Each check is taken into a register at the edge and asserted one cycle later, because
   // the simulator samples some of these expressions after the edge updates the counters.
   logic legal_r;
   logic once_r;
   logic result_r;
+  logic stale_result_r;
+  logic loaded_stale_r;
   logic progress_r;
 
   always_ff @(posedge i_clk) begin
     legal_r <= !i_rst_n || !i_load_valid || legal;
     once_r <= !i_rst_n || wrapped_r || !pop || result.tag.sc < loads_r;
     result_r <= !i_rst_n || wrapped_r || !pop || result.tag.sc != pick_r || (loaded_r && !popped_r);
-    progress_r <= !i_rst_n || !loaded_r || popped_r || tracked_stale || !ready_all_r ||
+    stale_result_r <= !i_rst_n || wrapped_r || !pop || (result.tag.stale == result_aborted);
+    loaded_stale_r <= !i_rst_n || wrapped_r || !pop || result.tag.sc != pick_r || !loaded_r ||
+        !track_in_stale_r;
+    progress_r <= !i_rst_n || !loaded_r || popped_r || track_stale_r || !ready_all_r ||
         wait_r != WAIT_W'(PROGRESS_BOUND);
   end
 
@@ -207,6 +252,10 @@ module tbr_fv_srch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) once_r);
   a_srch_result_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_r);
+  a_srch_stale_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_result_r);
+  a_srch_loaded_stale_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loaded_stale_r);
   a_srch_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) progress_r);
 `endif

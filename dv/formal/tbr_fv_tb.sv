@@ -740,14 +740,15 @@ module tbr_fv_tb;
   );
 
   // ENGINE
-  // Jobs are small lattices with a positive diagonal. Loads are numbered as the
-  // harness requires, and the tracked job is the fifth after each reset.
-  logic                                    srch_valid;
-  search_t                                 srch_job;
-  logic    [NUM_CARRIERS-1:0][EPOCH_W-1:0] srch_epoch;
-  logic                                    srch_ready;
-  int                                      srch_pops = 0;
-  int                                      srch_tracked = 0;
+  // Jobs are small lattices with a positive diagonal, and one in 16 is loaded
+  // stale. Loads are numbered as the harness requires, and the tracked job is
+  // the fifth after each reset.
+  logic                    srch_valid;
+  search_t                 srch_job;
+  logic [NUM_CARRIERS-1:0] srch_abort;
+  logic                    srch_ready;
+  int                      srch_pops = 0;
+  int                      srch_tracked = 0;
 
   initial force u_srch.pick_r = SC_W'(5);
 
@@ -757,7 +758,7 @@ module tbr_fv_tb;
       srch_valid = ($urandom_range(2) == 0);
       srch_job = '0;
       srch_job.tag.sc = u_srch.loads_r;
-      srch_job.tag.epoch = srch_epoch[0];
+      srch_job.tag.stale = ($urandom_range(15) == 0);
       srch_job.tag.layers = LAYER_W'($urandom_range(1, MAX_LAYERS));
       srch_job.tag.qam = QAM_W'(2 * $urandom_range(1, MAX_QAM_BITS / 2));
       srch_job.tag.list = LIST_W'($urandom_range(1, LEAF_MAX));
@@ -774,11 +775,12 @@ module tbr_fv_tb;
     end
   end
 
+  always @(negedge clk) begin
+    srch_abort = (rst_n && $urandom_range(199) == 0) ? '1 : '0;
+  end
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      srch_epoch <= '0;
-    end else begin
-      if ($urandom_range(1999) == 0) srch_epoch[0] <= srch_epoch[0] + 1'b1;
+    if (rst_n) begin
       if (u_srch.pop) srch_pops <= srch_pops + 1;
       if (u_srch.pop && u_srch.result.tag.sc == u_srch.pick_r) srch_tracked <= srch_tracked + 1;
     end
@@ -796,7 +798,7 @@ module tbr_fv_tb;
   tbr_fv_srch u_srch (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_epoch       (srch_epoch),
+      .i_abort       (srch_abort),
       .i_load_valid  (srch_valid),
       .i_search      (srch_job),
       .i_result_ready(srch_ready),

@@ -17,30 +17,37 @@ module tbr_srch_tb;
 `endif
   localparam int SLOTS = 1 << SLOT_W;
 
-  // DUT
-  logic                                    clk;
-  logic                                    rst_n;
-  logic    [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
-  logic                                    load_valid;
-  logic                                    load_ready;
-  search_t                                 search;
-  logic                                    result_valid;
-  logic                                    result_ready;
-  result_t                                 result;
+  // Place of a job in the cycle after the abort of its carrier
+  typedef enum int {
+    PLACE_NONE,
+    PLACE_LOADED,  // loaded with its stale flag set
+    PLACE_UNSEEN,  // aborted in the last cycle, not yet looked up
+    PLACE_PENDING,
+    PLACE_SEARCHING,
+    PLACE_BUFFER
+  } place_e;
 
-  epoch_set_t held_epochs;  // read by tbr_cmd, not here
+  // DUT
+  logic                       clk;
+  logic                       rst_n;
+  logic    [NUM_CARRIERS-1:0] abort;
+  logic                       load_valid;
+  logic                       load_ready;
+  search_t                    search;
+  logic                       result_valid;
+  logic                       result_ready;
+  result_t                    result;
 
   tbr_srch dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_epoch       (epoch),
+      .i_abort       (abort),
       .i_load_valid  (load_valid),
       .o_load_ready  (load_ready),
       .i_search      (search),
       .o_result_valid(result_valid),
       .i_result_ready(result_ready),
-      .o_result      (result),
-      .o_held_epochs (held_epochs)
+      .o_result      (result)
   );
 
   initial clk = 1'b0;
@@ -49,13 +56,17 @@ module tbr_srch_tb;
   // SCOREBOARD
   result_t     expected       [SLOTS];
   bit          outstanding    [SLOTS];
-  bit          may_drop       [SLOTS];  // epoch changed while in flight
+  place_e      place          [SLOTS];  // PLACE_NONE unless stale
+  longint      abort_cycle    [SLOTS];
+  bit          bystander      [SLOTS];  // in flight when another carrier was aborted
+  int          job_carrier    [SLOTS];
+  longint      cycle;
   int          loaded;
   int          checked;
   int          errors;
   int          load_errors;
   int          result_errors;
-  int          held_errors;
+  int          abort_errors;
   int          dropped;
   int          seed;
   int          ready_pct;
@@ -69,6 +80,9 @@ module tbr_srch_tb;
   int          seen_leaf_stop;
   int          seen_hold;
   int          seen_tie;
+  int          seen_place     [place_e];
+  int          seen_stale_result;
+  int          seen_bystander;
 
   function automatic int rand_range(int lo, int hi);
     return lo + int'($urandom % unsigned'(hi - lo + 1));
@@ -94,7 +108,6 @@ module tbr_srch_tb;
     job.tag.qam       = QAM_W'(qam);
     job.tag.list      = LIST_W'(list);
     job.tag.carrier   = CAR_IDX_W'($urandom % NUM_CARRIERS);
-    job.tag.epoch     = epoch[job.tag.carrier];
     job.tag.symbol    = SYMBOL_W'($urandom);
     job.tag.sc        = SC_W'($urandom);
     job.tag.llr_shift = SHIFT_W'($urandom);
@@ -170,25 +183,166 @@ module tbr_srch_tb;
     queue_jobs.push_back(job);
   endtask
 
-  // LOAD DRIVER
+  // Place of an aborted job, from the engine's registers
+  function automatic place_e locate(int slot);
+    place_e found;
+    int hits;
+    found = PLACE_NONE;
+    hits  = 0;
+    if (dut.pend_valid_r && int'(dut.pend_r.tag.slot) == slot) begin
+      found = PLACE_PENDING;
+      hits++;
+    end
+    if (dut.ctl1_r.busy && int'(dut.job_r[dut.ctl1_r.tid].tag.slot) == slot) begin
+      found = PLACE_SEARCHING;
+      hits++;
+    end
+    if (dut.ctl2_r.busy && int'(dut.job_r[dut.ctl2_r.tid].tag.slot) == slot) begin
+      found = PLACE_SEARCHING;
+      hits++;
+    end
+    if (dut.ctl3_r.busy && int'(dut.job_r[dut.ctl3_r.tid].tag.slot) == slot) begin
+      found = PLACE_SEARCHING;
+      hits++;
+    end
+    if (dut.ctl4_r.busy && int'(dut.job_r[dut.ctl4_r.tid].tag.slot) == slot) begin
+      found = PLACE_SEARCHING;
+      hits++;
+    end
+    for (int entry = 0; entry < $size(dut.buf_resv_r); entry++) begin
+      if (dut.buf_resv_r[entry] && int'(dut.buf_r[entry].tag.slot) == slot) begin
+        found = PLACE_BUFFER;
+        hits++;
+      end
+    end
+    if (hits != 1) begin
+      $error("aborted job of slot %0d found in %0d places", slot, hits);
+      abort_errors++;
+    end
+    return found;
+  endfunction
+
+  // A stale job leaves the pending register in the cycle after the abort, and a stale thread
+  // stops in its next stage 4.
+  function automatic bit kept_too_long(logic [SLOT_W-1:0] slot, longint limit);
+    return outstanding[slot] && place[slot] != PLACE_NONE && place[slot] != PLACE_UNSEEN
+        && place[slot] != PLACE_BUFFER && cycle >= abort_cycle[slot] + limit;
+  endfunction
+
+  function automatic bit thread_kept_too_long();
+    bit kept;
+    kept = 1'b0;
+    if (dut.ctl1_r.busy) kept |= kept_too_long(dut.job_r[dut.ctl1_r.tid].tag.slot, 5);
+    if (dut.ctl2_r.busy) kept |= kept_too_long(dut.job_r[dut.ctl2_r.tid].tag.slot, 5);
+    if (dut.ctl3_r.busy) kept |= kept_too_long(dut.job_r[dut.ctl3_r.tid].tag.slot, 5);
+    if (dut.ctl4_r.busy) kept |= kept_too_long(dut.job_r[dut.ctl4_r.tid].tag.slot, 5);
+    return kept;
+  endfunction
+
+  // LOADS, RESULTS AND ABORTS
+  // One process in a fixed order: aborted jobs are looked up in the registers that the abort
+  // edge wrote, a result taken in the cycle of an abort is checked as fresh, and a job loaded in
+  // that cycle is aborted with the others.
   always @(posedge clk) begin
-    if (rst_n && load_valid && load_ready) begin
-      bit [$bits(result_t)-1:0] res_bits;
-      bit stale;
-      stale = (search.tag.epoch != epoch[search.tag.carrier]);
-      if (!stale) begin
-        if (outstanding[search.tag.slot]) begin
-          $error("slot %0d reused while outstanding", search.tag.slot);
+    if (rst_n) begin
+
+      // Aborted jobs
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (outstanding[slot] && place[slot] == PLACE_UNSEEN) begin
+          place[slot] = locate(slot);
+          seen_place[place[slot]]++;
+        end
+      end
+      if (dut.pend_valid_r && kept_too_long(dut.pend_r.tag.slot, 2)) begin
+        $error("stale job of slot %0d still pending", dut.pend_r.tag.slot);
+        abort_errors++;
+      end
+      if (thread_kept_too_long()) begin
+        $error("stale thread still searching");
+        abort_errors++;
+      end
+
+      // Result
+      if (result_valid && result_ready) begin
+        int slot;
+        result_t want;
+        slot = int'(result.tag.slot);
+        want = expected[slot];
+        if (place[slot] == PLACE_BUFFER) want.tag.stale = 1'b1;
+        if (!outstanding[slot]) begin
+          $error("result for slot %0d that is not outstanding", slot);
+          result_errors++;
+        end else if (place[slot] != PLACE_NONE && place[slot] != PLACE_BUFFER) begin
+          $error("result for slot %0d, whose job was dropped by an abort", slot);
+          result_errors++;
+        end else if (result !== want) begin
+          result_errors++;
+          $display("  layers %0d qam %0d list %0d cap %0d stale %0d", result.tag.layers,
+                   result.tag.qam, result.tag.list, result.cap, result.tag.stale);
+          $display("  count  %0d / %0d", result.count, want.count);
+          $display("  used   %0d / %0d", result.used, want.used);
+          $display("  capHit %0d / %0d", result.cap_hit, want.cap_hit);
+          for (int idx = 0; idx < LEAF_MAX; idx++) begin
+            if (result.leaves[idx] !== want.leaves[idx]) begin
+              $display(
+                  "  leaf %0d: approx %0d exact %0d tie %0d path %h / approx %0d exact %0d tie %0d path %h",
+                  idx, result.leaves[idx].approx, result.leaves[idx].exact,
+                  result.leaves[idx].tie, result.leaves[idx].path, want.leaves[idx].approx,
+                  want.leaves[idx].exact, want.leaves[idx].tie, want.leaves[idx].path);
+            end
+          end
+          $error("slot %0d: result differs from the model", slot);
+          outstanding[slot] = 1'b0;
+          place[slot]       = PLACE_NONE;
+        end else begin
+          if (place[slot] == PLACE_BUFFER) seen_stale_result++;
+          else if (bystander[slot]) seen_bystander++;
+          outstanding[slot] = 1'b0;
+          place[slot]       = PLACE_NONE;
+        end
+        checked++;
+        if (result.cap_hit) seen_cap_hit++;
+        if (result.cap_hit && result.used > result.cap) seen_greedy++;
+        if (!result.cap_hit && int'(result.count) < int'(result.tag.list)) seen_empty++;
+        if (!result.cap_hit && int'(result.count) == int'(result.tag.list)) seen_leaf_stop++;
+      end
+
+      // Load
+      if (load_valid && load_ready) begin
+        bit [$bits(result_t)-1:0] res_bits;
+        int slot;
+        slot = int'(search.tag.slot);
+        if (outstanding[slot]) begin
+          $error("slot %0d reused while outstanding", slot);
           load_errors++;
         end
         tbr_dpi_search(SMALL, search, res_bits);
-        expected[search.tag.slot]    = result_t'(res_bits);
-        outstanding[search.tag.slot] = 1'b1;
-        may_drop[search.tag.slot]    = 1'b0;
+        expected[slot]    = result_t'(res_bits);
+        outstanding[slot] = 1'b1;
+        bystander[slot]   = 1'b0;
+        job_carrier[slot] = int'(search.tag.carrier);
+        place[slot]       = search.tag.stale ? PLACE_LOADED : PLACE_NONE;
+        abort_cycle[slot] = cycle;
+        if (search.tag.stale) seen_place[PLACE_LOADED]++;
+        loaded++;
+        void'(queue_jobs.pop_front());
       end
-      loaded++;
-      void'(queue_jobs.pop_front());
+
+      // Abort
+      if (abort != '0) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (outstanding[slot] && abort[job_carrier[slot]]) begin
+            if (place[slot] == PLACE_NONE) begin
+              place[slot]       = PLACE_UNSEEN;
+              abort_cycle[slot] = cycle;
+            end
+          end else if (outstanding[slot]) begin
+            bystander[slot] = 1'b1;
+          end
+        end
+      end
     end
+    cycle++;
   end
 
   always @(negedge clk) begin
@@ -197,44 +351,6 @@ module tbr_srch_tb;
       search <= queue_jobs[0];
     end
     result_ready <= (int'($urandom % 100) < ready_pct);
-  end
-
-  // RESULT MONITOR
-  always @(posedge clk) begin
-    if (rst_n && result_valid && result_ready) begin
-      int slot;
-      slot = int'(result.tag.slot);
-      if (!outstanding[slot]) begin
-        $error("result for slot %0d that is not outstanding", slot);
-        result_errors++;
-      end else if (result !== expected[slot]) begin
-        result_errors++;
-        $display("  layers %0d qam %0d list %0d cap %0d", result.tag.layers, result.tag.qam,
-                 result.tag.list, result.cap);
-        $display("  count  %0d / %0d", result.count, expected[slot].count);
-        $display("  used   %0d / %0d", result.used, expected[slot].used);
-        $display("  capHit %0d / %0d", result.cap_hit, expected[slot].cap_hit);
-        for (int idx = 0; idx < LEAF_MAX; idx++) begin
-          if (result.leaves[idx] !== expected[slot].leaves[idx]) begin
-            $display(
-                "  leaf %0d: approx %0d exact %0d tie %0d path %h / approx %0d exact %0d tie %0d path %h",
-                idx, result.leaves[idx].approx, result.leaves[idx].exact, result.leaves[idx].tie,
-                result.leaves[idx].path, expected[slot].leaves[idx].approx,
-                expected[slot].leaves[idx].exact, expected[slot].leaves[idx].tie,
-                expected[slot].leaves[idx].path);
-          end
-        end
-        $error("slot %0d: result differs from the model", slot);
-        outstanding[slot] = 1'b0;
-      end else begin
-        outstanding[slot] = 1'b0;
-      end
-      checked++;
-      if (result.cap_hit) seen_cap_hit++;
-      if (result.cap_hit && result.used > result.cap) seen_greedy++;
-      if (!result.cap_hit && int'(result.count) < int'(result.tag.list)) seen_empty++;
-      if (!result.cap_hit && int'(result.count) == int'(result.tag.list)) seen_leaf_stop++;
-    end
   end
 
   always @(posedge clk) begin
@@ -287,7 +403,7 @@ module tbr_srch_tb;
     int total;
     total = 0;
     for (int idx = 0; idx < SLOTS; idx++) begin
-      if (outstanding[idx] && !may_drop[idx]) total++;
+      if (outstanding[idx] && place[idx] == PLACE_NONE) total++;
     end
     return total;
   endfunction
@@ -311,7 +427,8 @@ module tbr_srch_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n           = 1'b0;
-    epoch           = '0;
+    abort           = '0;
+    cycle           = 0;
     load_valid      = 1'b0;
     search          = '0;
     ready_pct       = 100;
@@ -321,6 +438,7 @@ module tbr_srch_tb;
     errors          = 0;
     load_errors     = 0;
     result_errors   = 0;
+    abort_errors    = 0;
     dropped         = 0;
     measure         = 1'b0;
     rate_cycles     = 0;
@@ -333,9 +451,15 @@ module tbr_srch_tb;
     seen_leaf_stop  = 0;
     seen_hold       = 0;
     seen_tie        = 0;
+    seen_stale_result = 0;
+    seen_bystander  = 0;
+    for (place_e kind = kind.first(); ; kind = kind.next()) begin
+      seen_place[kind] = 0;
+      if (kind == kind.last()) break;
+    end
     for (int idx = 0; idx < SLOTS; idx++) begin
       outstanding[idx] = 1'b0;
-      may_drop[idx]    = 1'b0;
+      place[idx]       = PLACE_NONE;
     end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -389,41 +513,79 @@ module tbr_srch_tb;
     wait_idle(100000);
     $display("phase random: %0d checked", checked);
 
-    // Stale jobs, loaded stale and made stale in flight
-    ready_pct = 100;
-    begin
-      search_t job;
-      job = random_job();
-      job.tag.epoch = job.tag.epoch + 1'b1;
-      push_job(job);
-      job = random_job();
-      job.tag.epoch = job.tag.epoch + 1'b1;
-      push_job(job);
-      for (int idx = 0; idx < 8; idx++)
-      push_job(make_job(MAX_LAYERS, MAX_QAM_BITS, LEAF_MAX, MAX_CAP, 1'b1));
-      while (queue_jobs.size() > 0) @(posedge clk);
-      repeat (20) @(posedge clk);
-      for (int idx = 0; idx < SLOTS; idx++) begin
-        if (outstanding[idx]) may_drop[idx] = 1'b1;
+    // Aborts in the cycle of a load, while a result waits and at random, with jobs of every
+    // carrier in flight and some loaded stale
+    for (int round = 0; round < 60; round++) begin
+      logic [NUM_CARRIERS-1:0] mask;
+      int waited;
+      ready_pct = (round % 4 == 0) ? 100 : 25;
+      for (int idx = 0; idx < 8; idx++) begin
+        search_t job;
+        job = make_job(rand_range(1, MAX_LAYERS), rand_qam(), rand_range(1, LEAF_MAX),
+                       rand_range(8, MAX_CAP), ($urandom % 2) == 1);
+        job.tag.stale = ($urandom % 8) == 0;
+        push_job(job);
       end
-      for (int car = 0; car < NUM_CARRIERS; car++) epoch[car] = epoch[car] + 1'b1;
-      repeat (200) @(posedge clk);
+      repeat (rand_range(1, 40)) @(negedge clk);
+      waited = 0;
+      unique case (round % 3)
+        0: begin
+          while (!(queue_jobs.size() != 0 && load_ready) && waited < 400) begin
+            @(negedge clk);
+            waited++;
+          end
+        end
+        1: begin
+          while (!result_valid && waited < 400) begin
+            @(negedge clk);
+            waited++;
+          end
+        end
+        default: ;
+      endcase
+      do mask = NUM_CARRIERS'($urandom); while (mask == '0);
+      abort = mask;
+      @(negedge clk);
+      abort = '0;
+
+      // Aborts again, one to three cycles later
+      if (round % 5 == 0) begin
+        repeat (rand_range(0, 2)) @(negedge clk);
+        abort = mask;
+        @(negedge clk);
+        abort = '0;
+      end
+
+      wait_idle(40000);
+      ready_pct = 100;
+      repeat (2 * THREADS * MAX_CAP) @(negedge clk);
       for (int idx = 0; idx < SLOTS; idx++) begin
-        if (outstanding[idx] && may_drop[idx]) begin
+        if (outstanding[idx] && place[idx] != PLACE_NONE) begin
+          if (place[idx] == PLACE_BUFFER) begin
+            $error("stale result of slot %0d never left", idx);
+            abort_errors++;
+          end
           dropped++;
           outstanding[idx] = 1'b0;
+          place[idx]       = PLACE_NONE;
         end
       end
-      if (!dut.any_idle || dut.ctl1_r.busy || dut.ctl2_r.busy || dut.ctl3_r.busy || dut.ctl4_r.busy) begin
-        $error("threads of a stale epoch did not retire");
-        errors++;
-      end
-      if (dropped == 0) begin
-        $error("no search was in flight when the epoch changed");
-        errors++;
-      end
     end
-    $display("phase stale: %0d checked, %0d dropped", checked, dropped);
+    if (dut.pend_valid_r || dut.ctl1_r.busy || dut.ctl2_r.busy || dut.ctl3_r.busy
+        || dut.ctl4_r.busy) begin
+      $error("engine not idle after the aborts");
+      errors++;
+    end
+    $display(
+        "phase abort: %0d checked, %0d dropped, %0d loaded stale, aborted %0d pending, %0d searching, %0d in the buffer, %0d stale results, %0d results of other carriers",
+        checked, dropped, seen_place[PLACE_LOADED], seen_place[PLACE_PENDING],
+        seen_place[PLACE_SEARCHING], seen_place[PLACE_BUFFER], seen_stale_result, seen_bystander);
+    if (seen_place[PLACE_LOADED] == 0 || seen_place[PLACE_PENDING] == 0
+        || seen_place[PLACE_SEARCHING] == 0 || seen_place[PLACE_BUFFER] == 0
+        || seen_stale_result == 0 || (NUM_CARRIERS > 1 && seen_bystander == 0)) begin
+      $error("an abort case was not reached");
+      errors++;
+    end
 
     // Reset in mid-traffic, with a job offered in the first cycle after it
     for (int idx = 0; idx < 12; idx++) push_job(random_job());
@@ -433,7 +595,10 @@ module tbr_srch_tb;
     rst_n = 1'b0;
     queue_jobs.delete();
     repeat (3) @(posedge clk);
-    for (int idx = 0; idx < SLOTS; idx++) outstanding[idx] = 1'b0;
+    for (int idx = 0; idx < SLOTS; idx++) begin
+      outstanding[idx] = 1'b0;
+      place[idx]       = PLACE_NONE;
+    end
     push_job(make_job(MAX_LAYERS, MAX_QAM_BITS, LEAF_MAX, MAX_CAP, 1'b0));
     @(negedge clk);
     rst_n = 1'b1;
@@ -468,7 +633,7 @@ module tbr_srch_tb;
       errors++;
     end
 
-    errors = errors + load_errors + result_errors + reset_errors + held_errors;
+    errors = errors + load_errors + result_errors + reset_errors + abort_errors;
     $display("%0d results checked, %0d loaded", checked, loaded);
     $display(
         "cap hits %0d, greedy %0d, lists emptied %0d, leaf stops %0d, held passes %0d, child ties %0d",
@@ -485,21 +650,6 @@ module tbr_srch_tb;
       $display("0 passed, 1 failed");
       $fatal(1, "%0d errors", errors);
     end
-  end
-
-  // A result waiting at the output is in the held epochs a cycle later
-  logic                 result_seen_r;
-  logic [CAR_IDX_W-1:0] result_carrier_r;
-  logic [  EPOCH_W-1:0] result_epoch_r;
-
-  always @(posedge clk) begin
-    if (rst_n && result_seen_r && !held_epochs[int'(result_carrier_r)][result_epoch_r]) begin
-      $error("epoch %0d of a waiting result not held", result_epoch_r);
-      held_errors++;
-    end
-    result_seen_r    <= rst_n && result_valid;
-    result_carrier_r <= result.tag.carrier;
-    result_epoch_r   <= result.tag.epoch;
   end
 
   initial begin

@@ -255,8 +255,8 @@ selected head and is known late in the cycle, so every product that needs the
 layer (the multiples ``j r_k`` and the products of the path) is formed from
 registered operands in stage 2. The node select reads the context registers
 only (``busy`` and ``next``). A job that starts in an idle context takes the
-root, and an idle context that starts nothing is never written, so the epoch
-check of the pending job stays off the select. The pending register takes the
+root, and an idle context that starts nothing is never written, so the stale
+flag of the pending job stays off the select. The pending register takes the
 job record whenever it is free or starting, and its valid flag alone follows
 the accepted load, which keeps the stop decision of stage 4 off the enable of
 the record.
@@ -317,7 +317,7 @@ Timing
 (``read_slang``, ABC mapping to the ASAP7 RVT slow-corner libraries with a
 2,712 ps target and ABC's own buffering) and times the netlist with OpenSTA at
 368.64 MHz. The clock is ideal, there are no wire parasitics, and inputs and
-outputs have zero external delay. The engine has 128,651 cells, 29,768 of them
+outputs have zero external delay. The engine has 127,567 cells, 29,736 of them
 flops.
 
 ``make place-engine`` takes that netlist through OpenROAD. It removes the
@@ -328,27 +328,31 @@ still ideal and nothing is routed. Buffer removal inside ``repair_timing`` is
 skipped, because it crashes the OpenROAD build that we use. The target reuses
 a netlist that is newer than the RTL and the synthesis scripts.
 
-We measured both targets at 2,712 ps on commit 1bb3539, which holds the RTL
-described here:
+We measured both targets at 2,712 ps. ``make synth-engine`` ran on commit
+fd4aadb, which holds the RTL described here. ``make place-engine`` has not
+been run on this RTL. Its result below is from commit 1bb3539, whose engine
+still compared abort epochs at ``i_epoch`` and had a path from that port to
+``o_load_ready``.
 
-==========================================  =====================  ==========================
-Run                                         Worst slack            Failing endpoints
-==========================================  =====================  ==========================
-``make synth-engine``                       +0.68 ns               none
-``make place-engine``                       +0.004 ns              none
-==========================================  =====================  ==========================
+==========================================  =========  =====================  ==========================
+Run                                         Commit     Worst slack            Failing endpoints
+==========================================  =========  =====================  ==========================
+``make synth-engine``                       fd4aadb    +0.78 ns               none
+``make place-engine``                       1bb3539    +0.004 ns              none
+==========================================  =========  =====================  ==========================
 
 Before placement the worst path runs from the result buffer read pointer
 (``buf_rd_r``) back into itself. ABC does not buffer a flop output, so that
-flop drives its 1,762 loads alone and takes 1.37 ns. The stage 4 drop flag of
+flop drives its 1,760 loads alone and takes 1.37 ns. The stage 4 drop flag of
 a list (``s4_drop_r``) selects on all 1,580 bits of the list, so ``tbr_list``
 keeps one copy of it for every ``DROP_SPAN`` (two) entries. No copy drives
-more than 474 inputs, and the worst path from the copies keeps 1.68 ns. The
+more than 631 inputs, and the worst path from the copies keeps 1.61 ns. The
 worst path through logic is the adder tree of the partial residual in stage 2,
-with 0.84 ns of slack. The list merges keep at least 1.28 ns.
+with 0.85 ns of slack. The list merges keep at least 1.28 ns. ``o_load_ready``
+settles 1,490 ps after the clock, and no path reaches it from ``i_abort``.
 
-After placement the engine meets 2,712 ps at the slow corner with 4 ps to
-spare, and ``repair_timing`` leaves no failing endpoint. The worst path runs
+On commit 1bb3539 the placed engine met 2,712 ps at the slow corner with 4 ps
+to spare, and ``repair_timing`` left no failing endpoint. The worst path ran
 from the key of E1 (``s1_e_r``) through the comparators of the leaf column
 insertion and the select tree of its column into the stage 2 leaf register
 (``s2_leaf_r``). The margin is small, so any logic added to the stage 1 leaf
@@ -371,21 +375,20 @@ List E with the parent's exact metric             584
 Leaf list (stage 1)                             1,696
 A and B merge registers, stages 2 to 4         11,393
 Leaf merge registers, stages 2 to 4             5,113
-Job records, per thread (``job_r``)             1,796
+Job records, per thread (``job_r``)             1,788
 Job record read ahead (``job_next_r``)            391
-Pending register                                  450
-Tag and cap of stage 4                             65
-Result buffer                                   3,522
+Pending register                                  448
+Tag and cap of stage 4                             63
+Result buffer                                   3,518
 Expansion pipeline                              1,522
 Contexts                                           60
-Held epochs (``o_held_epochs``)                    16
-Total                                          29,768
+Total                                          29,736
 =============================================  ======
 
 The merge registers of A and B hold 12 records per list and stage, where they
 held 16 before (4 padding records). A job record keeps the 6 entries of
 ``r_off`` above the diagonal instead of all 16. The result buffer holds two
-entries of 1,758 bits. A leaf list of 16 leaves is 1,696 flops wherever it is
+entries of 1,756 bits. A leaf list of 16 leaves is 1,696 flops wherever it is
 held, and the leaf merge registers add only the key of the worst leaf (25
 flops), so they carry no padding.
 
@@ -395,7 +398,7 @@ Ports and handshakes
 ====================  ====  =========================================================
 Port                  Dir   Description
 ====================  ====  =========================================================
-``i_epoch``           in    Abort epoch per carrier
+``i_abort``           in    Abort pulse per carrier, from a register of tbr_cmd
 ``i_load_valid``      in    A job is offered
 ``o_load_ready``      out   The pending register is free (or its job starts in this
                             cycle) and another context is idle or stops in this cycle
@@ -403,8 +406,6 @@ Port                  Dir   Description
 ``o_result_valid``    out   The oldest entry of the result buffer is complete
 ``i_result_ready``    in    ``tbr_llr`` takes the result
 ``o_result``          out   The result (``result_t``)
-``o_held_epochs``     out   Epochs of the pending job, busy contexts and result buffer
-                            entries in the previous cycle (``epoch_set_t``)
 ====================  ====  =========================================================
 
 A loaded job waits in the one pending register and starts at stage 1 in the
@@ -429,18 +430,40 @@ A reset discards every thread, the pending job and the result buffer. While
 ``i_rst_n`` is low, ``o_load_ready`` and ``o_result_valid`` are low, and the
 first cycle after reset accepts a job.
 
-A job whose epoch differs from ``i_epoch`` of its carrier is stale. A stale
-pending job is dropped, and a stale thread stops in its next stage 4 with no
-result. A result already in the buffer still leaves, and ``tbr_llr`` discards
-it.
-
-``o_held_epochs`` is registered. It marks carrier and epoch of every job the
-engine held in the previous cycle, so tbr_cmd can hold an abort that would
-bring that epoch round again.
-
 A result is valid 4 ``used`` + 4 cycles after its job was loaded, when the
 idle context reaches stage 1 in the next cycle. Waiting for an idle context
 adds up to 3 cycles, and a full result buffer adds its own wait.
+
+Aborts
+~~~~~~
+
+A pulse of ``i_abort`` in cycle t makes every job of that carrier that the
+engine holds at the end of cycle t stale from cycle t+1 on. The engine keeps
+the flag in ``tag.stale`` of every register that holds a tag:
+
+* the pending register
+* the job record of each thread and its two read-ahead copies, the job for
+  stage 1 (``job_next_r``) and the tag for stage 4 (``job4_tag_r``)
+* each entry of the result buffer
+
+A flag is set at the end of every cycle in which ``i_abort`` of its carrier is
+high. A tag that is taken from ``i_search`` or copied from another register is
+written with its flag ORed with ``i_abort`` of its carrier in that cycle, so a
+job loaded in the cycle of the pulse is stale as well. A job can also arrive
+with ``tag.stale`` already set by tbr_disp. A tag whose carrier is not built
+counts as stale.
+
+* A stale pending job is dropped and never starts.
+* A stale thread stops in its next stage 4 with no result. It frees its
+  context at once, even when the result buffer is full.
+* A result already in the buffer still leaves, with ``tag.stale`` set, and
+  tbr_llr discards it. The flag can rise while the result waits at the
+  output, so it is the one bit of ``o_result`` that may change while
+  ``o_result_valid`` is high and ``i_result_ready`` is low.
+
+Every stale decision reads a register, so there is no path from ``i_abort``
+to ``o_load_ready`` or to any other output. A carrier can be aborted in any
+cycle, and the other carrier's jobs are not affected.
 
 Checks
 ------
@@ -454,4 +477,5 @@ The modules end with these assertions:
 * every thread stops within ``cap + levels`` expansions
 * an idle context passes stage 1 only when no job is pending
 * the load and result handshakes hold their data while valid is high and
-  ready is low
+  ready is low, except for the result's stale flag, which can rise there but
+  never falls

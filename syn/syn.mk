@@ -190,9 +190,9 @@ PART_ARGS_tbr_qr_cordic := SYNTH_SLANG_ARGS="-G ROWS=6 -G LEVEL=3 -G ITER=1 -G I
 PART_ARGS_tbr_irc_apply_row := SYNTH_SLANG_ARGS="-G ROW=3"
 # The group store (u_store) is the wider buffer, 865 bits by 32 in the small build
 # Its 14 macros leave short rows between them, where CTS could not place a
-# dummy clock load at 40% utilization, and at 25% detailed placement found no
-# site for five input buffers
-PART_ARGS_tbr_irc_buffer := SYNTH_SLANG_ARGS="-G WIDTH=865 -G DEPTH=32" CORE_UTILIZATION=24
+# dummy clock load at 40% utilization. At 22%, 24% and 25% detailed placement
+# found no site for an input buffer or a clock buffer.
+PART_ARGS_tbr_irc_buffer := SYNTH_SLANG_ARGS="-G WIDTH=865 -G DEPTH=32" CORE_UTILIZATION=26
 # The halves of a lane differ only in the sign of their third product, so the real half stands for both
 PART_ARGS_tbr_irc_lane_half := SYNTH_SLANG_ARGS="-G PART=0"
 PNR_STAT = $(SYN_BUILD)/small-$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt

@@ -98,7 +98,7 @@ least 11.
 Refunds
 ~~~~~~~
 
-tbr_llr reports the slots used by every finished RE of the current epoch on
+tbr_llr reports the slots used by every finished RE that is not stale on
 ``i_refund`` (carrier, slot, used) with ``i_refund_valid`` high for one
 cycle. ``used`` is ``result_t.used``, the expansions made, greedy ones
 included, so it never exceeds cap + L - 1. An erased RE reports 0. The refund
@@ -133,8 +133,8 @@ Order of events
 Each carrier has one pool stage, and both can advance in the same cycle. In
 one cycle, per carrier:
 
-1. If ``i_epoch[c]`` differs from the epoch tbr_disp last saw, the carrier is
-   reset (see Abort) and nothing else of that carrier happens in the cycle.
+1. If ``i_abort[c]`` was high in the cycle before, the carrier is reset (see
+   Abort) and nothing else of that carrier happens in the cycle.
    An ``i_slot_free[c]`` or refund of the same cycle is dropped.
 2. A refund is stored, and a slot free lowers the count of held slots.
 3. The RE at the head of the queue passes the pool if its carrier holds fewer
@@ -159,7 +159,8 @@ whichever engine frees first.
 
 Erased REs take no engine. Their tag goes to tbr_llr through a one-entry
 bypass register, ``o_bypass``, which holds its value until
-``i_bypass_ready``.
+``i_bypass_ready``. Only its stale flag can change meanwhile, from 0 to 1
+(see Abort).
 
 At most one RE leaves the load stage per cycle across both carriers. When
 both carriers have an RE that can go, they take turns. A carrier whose RE
@@ -180,14 +181,16 @@ job fields the tag needs. The queue sits in a RAM behind the RAM wrapper and
 is followed by two prefetch registers.
 
 Outside reset, ``o_lat_ready`` is low only when the queue of the incoming
-record's carrier is full. A stale record is accepted and dropped.
+record's carrier is full, or when that carrier is being reset after an
+abort. A record that arrives while ``i_lat_drop`` of its carrier is high is
+stale, and it is accepted and dropped whatever the state of the queue.
 
 Egress
 ------
 
 tbr_egr accepts one ``llr_rec_t`` a cycle and writes it into the reorder
-buffer of its carrier at ``tag.slot``. A record whose epoch differs from
-``i_epoch[c]`` is dropped. The buffer of each carrier is 128 entries of the
+buffer of its carrier at ``tag.slot``. A record with ``tag.stale`` set is
+dropped. The buffer of each carrier is 128 entries of the
 LLR bytes, the byte count, symbol, subcarrier, ``last`` flag and the three
 event flags. It is built from 1R1W RAM banks 64 bits wide, six in the large
 build and three in the small build, so a write and a read can happen in
@@ -233,19 +236,58 @@ cap      ``cap_hit`` is set and the RE is not erased
 Abort
 -----
 
-An abort of carrier c shows up in tbr_disp as a change of ``i_epoch[c]``. In
-the cycle that change is first seen, tbr_disp empties c's queue, prefetch
-registers and load stage, sets S, n and j to 0 and its count of held slots
-to 0. The next RE of c therefore starts a new job at slot 0 with S = 0.
-Stale records that arrive later are dropped at the input. A stale erased RE
-already in the bypass register stays there until tbr_llr takes and drops it.
+tbr_cmd aborts carrier c with a one-cycle pulse on ``o_abort[c]``, a
+register output. If the pulse is in cycle t, every record of c that exists
+at the end of cycle t is stale from cycle t + 1 on. The abort never waits
+for a record to leave, so c can be aborted as often and as fast as firmware
+likes. We find the stale records with these signals:
 
-tbr_egr resets carrier c on ``i_abort[c]`` and also on a change of
-``i_epoch[c]``, whichever comes first. It clears the valid bits and the read
-pointer to slot 0, empties the read pipe and the packer, and cancels the slot
-frees still owed. From then on it frees a slot only for an RE whose epoch
-equals ``i_epoch[c]``. Both units thus restart at slot 0 with no slot held,
-and no free of an old RE reaches tbr_disp after it has reset its count.
+==================  ===========================================================
+Signal              Meaning
+==================  ===========================================================
+``i_abort[c]``      The abort pulse, to tbr_disp and tbr_egr
+``i_lat_drop[c]``   From tbr_cmd to tbr_disp, a register. High while records
+                    of c that were on their way to tbr_disp at the last
+                    abort have not all arrived
+``re_tag_t.stale``  Set in a tag that left tbr_disp's load stage no later
+                    than the cycle of an abort of its carrier
+==================  ===========================================================
+
+tbr_cmd counts the records of each carrier between the parser's RE buffer
+and tbr_disp's input. At the pulse it loads a drop count with that number,
+and each record of c that tbr_disp takes counts it down. Records keep their
+carrier's order on that path, so the records that arrive while
+``i_lat_drop[c]`` is high are exactly the stale ones. tbr_disp accepts and
+drops them. tbr_ing stages no record of the aborted job after the pulse.
+
+tbr_disp registers ``i_abort``. In cycle t + 1 it empties c's queue,
+prefetch registers and load stage, sets S, n and j to 0 and its count of
+held slots to 0. No record of c is pushed, passes the pool or leaves the
+load stage in that cycle. The next RE of c therefore starts a new job at
+slot 0 with S = 0.
+
+The bypass register keeps a stale flag in its tag. The flag is set when an
+abort of the tag's carrier comes while the tag waits, and it is loaded from
+``i_abort`` with the tag, so an erased RE that leaves the load stage in the
+cycle of the pulse is stale as well. The tag stays until tbr_llr takes and
+drops it. The engines and tbr_llr keep the flag in the same way in every
+register that holds a tag.
+
+A stale record is therefore never taken as current. At the end of cycle t
+each record of c is either on the path to tbr_disp and counted in the drop
+count, or in the queue or load stage and gone in cycle t + 1 before it can
+leave, or past the load stage and carrying the stale flag from cycle t + 1
+on. A second abort while the drop count is not zero loads the count again
+with everything then on the path, which includes the stale records still to
+come.
+
+tbr_egr resets carrier c on ``i_abort[c]`` and in the cycle after, the cycle
+in which tbr_disp resets it. It clears the valid bits and the read pointer
+to slot 0, empties the read pipe and the packer, and cancels the slot frees
+still owed. It writes a record into the reorder buffer only if
+``tag.stale`` is clear and c is not being reset, and frees slots only for
+records it wrote. Both units thus restart at slot 0 with no slot held, and
+no free of an old RE reaches tbr_disp after it has reset its count.
 
 A beat of carrier c already presented on the output (TVALID high) when the
 abort takes effect stays on the bus until it is accepted, as AXI4-Stream
@@ -254,26 +296,14 @@ carrier c's output packet is still open (a beat of the job was accepted
 without TLAST), tbr_egr sends the abort beat: TKEEP and TDATA zero, TLAST
 high, the abort flag set and the open symbol in ``TUSER[3:0]``. It then pulses
 ``o_abort_done[c]``. With no open packet the pulse comes in the cycle after
-``i_abort[c]``. REs of the new epoch can enter the packer meanwhile, but no
+``i_abort[c]``. REs of the next job can enter the packer meanwhile, but no
 beat of them leaves before the abort is done. The other carrier continues
 throughout.
 
-The epoch is 3 bits wide, so it comes round after eight aborts. tbr_cmd
-holds an ``ABORT`` write while the epoch it moves to is still carried by a
-record, so a stale record is never taken as current. For that, tbr_disp
-reports the epochs in its load stage and bypass register on
-``o_held_epochs``, a register of type ``epoch_set_t``. The queues are not
-reported. They push only records that are current in that cycle, and a change
-of ``i_epoch[c]`` empties c's queue in the next cycle. A stale record
-therefore leaves the queue at most two cycles after the abort. Seven more
-aborts of c take at least 14 cycles, because each ``ABORT`` write needs a
-setup and an access cycle.
-
 tbr_egr frees the slots of a beat on the output register only if no abort of
-its carrier came while the beat waited (``out_live_r``), and not by comparing
-epochs. The beat can wait for the sink for any number of aborts, so an epoch
-compare could match again. Every other place in tbr_egr is cleared by
-``i_abort``.
+its carrier came while the beat waited (``out_live_r``). The beat can wait
+for the sink through any number of aborts. Every other place in tbr_egr is
+cleared by the reset of the carrier.
 
 Reset
 -----

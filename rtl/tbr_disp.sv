@@ -6,10 +6,13 @@ module tbr_disp
     input logic i_rst_n,
 
     // FROM TBR_ROT
-    input  logic                                     i_lat_valid,
-    output logic                                     o_lat_ready,
-    input  lat_rec_t                                 i_lat,
-    input  logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
+    input  logic                        i_lat_valid,
+    output logic                        o_lat_ready,
+    input  lat_rec_t                    i_lat,
+    input  logic     [NUM_CARRIERS-1:0] i_lat_drop,
+
+    // ABORT
+    input logic [NUM_CARRIERS-1:0] i_abort,
 
     // ENGINES
     output search_t                   o_search,
@@ -24,9 +27,7 @@ module tbr_disp
     // RETURNS
     input logic                       i_refund_valid,
     input refund_t                    i_refund,
-    input logic    [NUM_CARRIERS-1:0] i_slot_free,
-
-    output epoch_set_t o_held_epochs
+    input logic    [NUM_CARRIERS-1:0] i_slot_free
 );
 
   // Queue depth: the 160-cycle queue budget at the target rate, plus 20%.
@@ -37,7 +38,6 @@ module tbr_disp
 
   // One queued RE. R keeps only the upper triangle, the rest is zero on the bus.
   typedef struct packed {
-    logic [EPOCH_W-1:0]                      epoch;
     logic [SYMBOL_W-1:0]                     symbol;
     logic [SC_W-1:0]                         sc;
     logic                                    last;
@@ -59,47 +59,45 @@ module tbr_disp
   localparam int ENTRY_W = $bits(entry_t);
 
   // CARRIER STATE
-  logic    [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_r;
-  logic    [NUM_CARRIERS-1:0]              flush;
-  logic    [NUM_CARRIERS-1:0]              in_match;
-  logic    [NUM_CARRIERS-1:0]              in_stale;
-  logic    [NUM_CARRIERS-1:0]              queue_full;
-  logic    [NUM_CARRIERS-1:0]              push;
-  entry_t                                  in_entry;
+  logic    [NUM_CARRIERS-1:0]             flush_r;  // abort pulse of the cycle before
+  logic    [NUM_CARRIERS-1:0]             in_match;
+  logic    [NUM_CARRIERS-1:0]             queue_full;
+  logic    [NUM_CARRIERS-1:0]             push;
+  entry_t                                 in_entry;
 
   // POOL STAGE
-  logic    [NUM_CARRIERS-1:0]              head_valid;
-  logic    [NUM_CARRIERS-1:0]              slot_open;
-  logic    [NUM_CARRIERS-1:0][ SLOT_W-1:0] pool_slot;
-  logic    [NUM_CARRIERS-1:0][  CAP_W-1:0] pool_cap;
-  logic    [NUM_CARRIERS-1:0]              pool_fire;
-  logic    [NUM_CARRIERS-1:0]              refund_match;
+  logic    [NUM_CARRIERS-1:0]             head_valid;
+  logic    [NUM_CARRIERS-1:0]             slot_open;
+  logic    [NUM_CARRIERS-1:0][SLOT_W-1:0] pool_slot;
+  logic    [NUM_CARRIERS-1:0][ CAP_W-1:0] pool_cap;
+  logic    [NUM_CARRIERS-1:0]             pool_fire;
+  logic    [NUM_CARRIERS-1:0]             refund_match;
 
   // LOAD STAGE
-  logic    [NUM_CARRIERS-1:0]              stage_valid_r;
-  entry_t  [NUM_CARRIERS-1:0]              stage_r;
-  logic    [NUM_CARRIERS-1:0][ SLOT_W-1:0] stage_slot_r;
-  logic    [NUM_CARRIERS-1:0][  CAP_W-1:0] stage_cap_r;
-  logic    [NUM_CARRIERS-1:0]              stage_fire;
-  logic    [NUM_CARRIERS-1:0]              eligible;
-  logic    [NUM_CARRIERS-1:0]              searchable;
-  logic    [   CAR_SEL_W-1:0]              turn_r;
-  logic    [   CAR_SEL_W-1:0]              grant;
-  logic                                    grant_valid;
-  logic    [   CAR_SEL_W-1:0]              search_sel;
-  logic                                    any_engine;
-  logic    [ NUM_ENGINES-1:0]              engine_pick;
-  logic                                    bypass_room;
-  logic                                    bypass_load;
-  re_tag_t                                 bypass_r;
-  logic                                    bypass_valid_r;
-  re_tag_t [NUM_CARRIERS-1:0]              stage_tag;
+  logic    [NUM_CARRIERS-1:0]             stage_valid_r;
+  entry_t  [NUM_CARRIERS-1:0]             stage_r;
+  logic    [NUM_CARRIERS-1:0][SLOT_W-1:0] stage_slot_r;
+  logic    [NUM_CARRIERS-1:0][ CAP_W-1:0] stage_cap_r;
+  logic    [NUM_CARRIERS-1:0]             stage_fire;
+  logic    [NUM_CARRIERS-1:0]             eligible;
+  logic    [NUM_CARRIERS-1:0]             searchable;
+  logic    [   CAR_SEL_W-1:0]             turn_r;
+  logic    [   CAR_SEL_W-1:0]             grant;
+  logic                                   grant_valid;
+  logic    [   CAR_SEL_W-1:0]             search_sel;
+  logic                                   any_engine;
+  logic    [ NUM_ENGINES-1:0]             engine_pick;
+  logic                                   bypass_room;
+  logic                                   bypass_load;
+  re_tag_t                                bypass_r;
+  logic                                   bypass_valid_r;
+  logic                                   bypass_abort;
+  re_tag_t [NUM_CARRIERS-1:0]             stage_tag;
 
   // INPUT
   always_comb begin
     int idx;
     in_entry           = '0;
-    in_entry.epoch     = i_lat.job.epoch;
     in_entry.symbol    = i_lat.job.desc.symbol;
     in_entry.sc        = i_lat.pos.sc;
     in_entry.last      = i_lat.pos.last;
@@ -124,17 +122,28 @@ module tbr_disp
     end
   end
 
-  // A stale record is taken and dropped. A carrier that is not built drops too.
+  // A record that arrives while its carrier's drop flag is high is stale, so it
+  // is taken and dropped. A carrier that is not built drops too.
   always_comb begin
     o_lat_ready = i_rst_n;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       in_match[c] = (i_lat.job.carrier == CAR_IDX_W'(c));
-      in_stale[c] = (i_lat.job.epoch != i_epoch[c]);
-      push[c] = i_rst_n && i_lat_valid && in_match[c] && !in_stale[c] && !queue_full[c]
-          && !flush[c];
-      if (in_match[c] && !in_stale[c] && (queue_full[c] || flush[c])) begin
+      push[c] = i_rst_n && i_lat_valid && in_match[c] && !i_lat_drop[c] && !queue_full[c]
+          && !flush_r[c];
+      if (in_match[c] && !i_lat_drop[c] && (queue_full[c] || flush_r[c])) begin
         o_lat_ready = 1'b0;
       end
+    end
+  end
+
+  // ABORT
+  // Every record of the carrier held at the pulse is stale, so the queue, pool
+  // and load stage are emptied in the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= '0;
+    end else begin
+      flush_r <= i_abort;
     end
   end
 
@@ -142,15 +151,13 @@ module tbr_disp
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     entry_t head_entry;
 
-    assign flush[c] = (i_epoch[c] != epoch_r[c]);
-
     tbr_disp_queue #(
         .WIDTH(ENTRY_W),
         .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_flush(flush[c]),
+        .i_flush(flush_r[c]),
         .i_push (push[c]),
         .i_data (in_entry),
         .o_full (queue_full[c]),
@@ -160,13 +167,13 @@ module tbr_disp
     );
 
     assign refund_match[c] = i_refund_valid && (i_refund.carrier == CAR_IDX_W'(c));
-    assign pool_fire[c] = head_valid[c] && slot_open[c] && !flush[c]
+    assign pool_fire[c] = head_valid[c] && slot_open[c] && !flush_r[c]
         && (!stage_valid_r[c] || stage_fire[c]);
 
     tbr_disp_pool u_pool (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_flush       (flush[c]),
+        .i_flush       (flush_r[c]),
         .i_fire        (pool_fire[c]),
         .i_erased      (head_entry.erased),
         .i_last        (head_entry.last),
@@ -183,7 +190,7 @@ module tbr_disp
 
     // LOAD STAGE REGISTER
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || flush[c]) begin
+      if (!i_rst_n || flush_r[c]) begin
         stage_valid_r[c] <= 1'b0;
       end else if (pool_fire[c]) begin
         stage_valid_r[c] <= 1'b1;
@@ -204,7 +211,6 @@ module tbr_disp
     always_comb begin
       stage_tag[c]           = '0;
       stage_tag[c].carrier   = CAR_IDX_W'(c);
-      stage_tag[c].epoch     = stage_r[c].epoch;
       stage_tag[c].slot      = stage_slot_r[c];
       stage_tag[c].symbol    = stage_r[c].symbol;
       stage_tag[c].sc        = stage_r[c].sc;
@@ -220,8 +226,8 @@ module tbr_disp
       stage_tag[c].llr_shift = stage_r[c].llr_shift;
     end
 
-    assign searchable[c] = stage_valid_r[c] && !stage_r[c].erased && !flush[c];
-    assign eligible[c] = stage_valid_r[c] && !flush[c]
+    assign searchable[c] = stage_valid_r[c] && !stage_r[c].erased && !flush_r[c];
+    assign eligible[c] = stage_valid_r[c] && !flush_r[c]
         && (stage_r[c].erased ? bypass_room : any_engine);
     assign stage_fire[c] = grant_valid && (grant == CAR_SEL_W'(c));
   end
@@ -302,51 +308,28 @@ module tbr_disp
     end
   end
 
+  // The tag waiting here turns stale on an abort of its carrier, and one loaded
+  // in the cycle of the pulse is stale already.
+  always_comb begin
+    bypass_abort = 1'b0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (bypass_r.carrier == CAR_IDX_W'(c)) begin
+        bypass_abort = i_abort[c];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (bypass_load) begin
-      bypass_r <= stage_tag[grant];
+      bypass_r       <= stage_tag[grant];
+      bypass_r.stale <= i_abort[grant];
+    end else begin
+      bypass_r.stale <= bypass_r.stale || bypass_abort;
     end
   end
 
   assign o_bypass_valid = bypass_valid_r;
   assign o_bypass = bypass_r;
-
-  // EPOCHS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      epoch_r <= '0;
-    end else begin
-      epoch_r <= i_epoch;
-    end
-  end
-
-  // EPOCHS IN USE
-  // The queues are left out. They take only current records and are emptied
-  // in the cycle after an abort.
-  epoch_set_t held;
-  epoch_set_t held_r;
-
-  always_comb begin
-    held = '0;
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (stage_valid_r[c]) begin
-        held[c][stage_r[c].epoch] = 1'b1;
-      end
-    end
-    if (bypass_valid_r) begin
-      held = held | epoch_bit(bypass_r.carrier, bypass_r.epoch);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      held_r <= held;
-    end
-  end
-
-  assign o_held_epochs = held_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -357,7 +340,7 @@ module tbr_disp
   // Order of the REs leaving the load stage, per carrier
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_order
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || flush[c]) begin
+      if (!i_rst_n || flush_r[c]) begin
         expect_slot_r[c] <= '0;
         in_job_r[c]      <= 1'b0;
         expect_sc_r[c]   <= '0;
@@ -369,14 +352,19 @@ module tbr_disp
     end
 
     a_slot_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || flush[c])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || flush_r[c])
       stage_fire[c] |-> stage_slot_r[c] == expect_slot_r[c]);
     a_sc_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || flush[c])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || flush_r[c])
       stage_fire[c] && in_job_r[c] |-> stage_r[c].sc == expect_sc_r[c]);
-    a_current_epoch :
+
+    // Nothing held at an abort pulse leaves the queue or the load stage
+    a_flush_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_fire[c] |-> stage_r[c].epoch == i_epoch[c]);
+      flush_r[c] |-> !push[c] && !pool_fire[c] && !stage_fire[c]);
+    a_flush_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r[c] |=> !stage_valid_r[c] && !head_valid[c]);
   end
 
   a_one_engine :
@@ -388,11 +376,24 @@ module tbr_disp
     o_load_valid != '0 |-> search_sel == grant);
   a_one_re :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(stage_fire));
+  // The stale flag of a waiting tag can rise, and nothing else of it changes
+  re_tag_t bypass_fixed;
+
+  always_comb begin
+    bypass_fixed       = o_bypass;
+    bypass_fixed.stale = 1'b0;
+  end
+
   a_bypass_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_bypass_valid && !i_bypass_ready |=> o_bypass_valid && $stable(
-      o_bypass
+      bypass_fixed
+  ) && !$fell(
+      o_bypass.stale
   ));
+  a_bypass_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bypass_valid && !i_bypass_ready && bypass_abort |=> o_bypass.stale);
   a_bypass_erased :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bypass_valid |-> o_bypass.erased);
 `endif

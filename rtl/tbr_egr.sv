@@ -11,11 +11,10 @@ module tbr_egr
     input  llr_rec_t i_llr,
 
     // CONTROL
-    input  logic    [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
-    input  logic    [NUM_CARRIERS-1:0]              i_abort,
-    output logic    [NUM_CARRIERS-1:0]              o_abort_done,
-    output logic    [NUM_CARRIERS-1:0]              o_slot_free,
-    output events_t [NUM_CARRIERS-1:0]              o_events,
+    input  logic    [NUM_CARRIERS-1:0] i_abort,
+    output logic    [NUM_CARRIERS-1:0] o_abort_done,
+    output logic    [NUM_CARRIERS-1:0] o_slot_free,
+    output events_t [NUM_CARRIERS-1:0] o_events,
 
     // OUTPUT STREAM
     output logic                  o_m_tvalid,
@@ -39,7 +38,7 @@ module tbr_egr
   } user_t;
 
   // CARRIER STATE
-  logic    [NUM_CARRIERS-1:0][   EPOCH_W-1:0] epoch_r;
+  logic    [NUM_CARRIERS-1:0]                 abort_r;
   logic    [NUM_CARRIERS-1:0]                 flush;
   logic    [NUM_CARRIERS-1:0]                 wr_valid;
   logic    [NUM_CARRIERS-1:0]                 pending_r;  // abort waiting for its beat
@@ -86,9 +85,9 @@ module tbr_egr
 
   // PER CARRIER
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
-    assign flush[c] = i_abort[c] || (i_epoch[c] != epoch_r[c]);
+    assign flush[c] = i_abort[c] || abort_r[c];
     assign wr_valid[c] = i_llr_valid && i_rst_n && (i_llr.tag.carrier == CAR_IDX_W'(c))
-        && (i_llr.tag.epoch == i_epoch[c]) && !flush[c];
+        && !i_llr.tag.stale && !flush[c];
 
     tbr_egr_lane u_lane (
         .i_clk        (i_clk),
@@ -219,8 +218,6 @@ module tbr_egr
   end
 
   // The beat's slots are freed only if no abort of its carrier came in between.
-  // A flag is kept rather than the epoch, which could come round again while
-  // the sink stalls.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_live_r <= 1'b0;
@@ -240,12 +237,14 @@ module tbr_egr
   assign o_m_tid = out_tid_r;
   assign o_m_tuser = OUT_USER_W'(out_user_r);
 
-  // EPOCHS
+  // ABORT
+  // The lane stays flushed in the cycle after the pulse, in which tbr_disp
+  // empties the carrier, so both units leave the abort in the same cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      epoch_r <= '0;
+      abort_r <= '0;
     end else begin
-      epoch_r <= i_epoch;
+      abort_r <= i_abort;
     end
   end
 

@@ -2,22 +2,22 @@
 module tbr_disp_gate_tb;
   import tbr_pkg::*;
 
-  logic                                       clk;
-  logic                                       rst_n;
-  logic                                       lat_valid;
-  logic                                       lat_ready;
-  logic [  $bits(lat_rec_t)-1:0]              lat;
-  logic [      NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
-  logic [   $bits(search_t)-1:0]              search;
-  logic [       NUM_ENGINES-1:0]              load_valid;
-  logic [       NUM_ENGINES-1:0]              load_ready;
-  logic                                       bypass_valid;
-  logic                                       bypass_ready;
-  logic [   $bits(re_tag_t)-1:0]              bypass;
-  logic                                       refund_valid;
-  logic [   $bits(refund_t)-1:0]              refund;
-  logic [      NUM_CARRIERS-1:0]              slot_free;
-  logic [$bits(epoch_set_t)-1:0]              held_epochs;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        lat_valid;
+  logic                        lat_ready;
+  logic [$bits(lat_rec_t)-1:0] lat;
+  logic [    NUM_CARRIERS-1:0] lat_drop;
+  logic [    NUM_CARRIERS-1:0] abort;
+  logic [ $bits(search_t)-1:0] search;
+  logic [     NUM_ENGINES-1:0] load_valid;
+  logic [     NUM_ENGINES-1:0] load_ready;
+  logic                        bypass_valid;
+  logic                        bypass_ready;
+  logic [ $bits(re_tag_t)-1:0] bypass;
+  logic                        refund_valid;
+  logic [ $bits(refund_t)-1:0] refund;
+  logic [    NUM_CARRIERS-1:0] slot_free;
 
   tbr_disp u_dut (
       .i_clk         (clk),
@@ -25,7 +25,8 @@ module tbr_disp_gate_tb;
       .i_lat_valid   (lat_valid),
       .o_lat_ready   (lat_ready),
       .i_lat         (lat),
-      .i_epoch       (epoch),
+      .i_lat_drop    (lat_drop),
+      .i_abort       (abort),
       .o_search      (search),
       .o_load_valid  (load_valid),
       .i_load_ready  (load_ready),
@@ -34,22 +35,20 @@ module tbr_disp_gate_tb;
       .o_bypass      (bypass),
       .i_refund_valid(refund_valid),
       .i_refund      (refund),
-      .i_slot_free   (slot_free),
-      .o_held_epochs (held_epochs)
+      .i_slot_free   (slot_free)
   );
 
   // CONTROL OUTPUTS
   // The search job and the bypass tag are payload, qualified by their valids.
-  // No RE arrives, so no engine may be loaded, nothing bypassed and no epoch
-  // held.
+  // No RE arrives, so no engine may be loaded and nothing bypassed.
   tbr_gate_check #(
-      .CONTROL_W($bits({lat_ready, load_valid, bypass_valid, held_epochs})),
-      .QUIET_W  ($bits({load_valid, bypass_valid, held_epochs}))
+      .CONTROL_W($bits({lat_ready, load_valid, bypass_valid})),
+      .QUIET_W  ($bits({load_valid, bypass_valid}))
   ) u_check (
       .o_clk    (clk),
       .o_rst_n  (rst_n),
-      .i_control({lat_ready, load_valid, bypass_valid, held_epochs}),
-      .i_quiet  ({load_valid, bypass_valid, held_epochs})
+      .i_control({lat_ready, load_valid, bypass_valid}),
+      .i_quiet  ({load_valid, bypass_valid})
   );
 
   // INPUT DRIVE
@@ -57,7 +56,8 @@ module tbr_disp_gate_tb;
     // Every flop starts unknown, and so do the RE and refund payloads.
     lat_valid = 1'b0;
     lat = 'x;
-    epoch = '0;
+    lat_drop = '0;
+    abort = '0;
     load_ready = '1;
     bypass_ready = 1'b1;
     refund_valid = 1'b0;

@@ -2,23 +2,22 @@
 module tbr_egr_gate_tb;
   import tbr_pkg::*;
 
-  logic                                                 clk;
-  logic                                                 rst_n;
-  logic                                                 llr_valid;
-  logic                                                 llr_ready;
-  logic [            $bits(llr_rec_t)-1:0]              llr;
-  logic [                NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
-  logic [                NUM_CARRIERS-1:0]              abort;
-  logic [                NUM_CARRIERS-1:0]              abort_done;
-  logic [                NUM_CARRIERS-1:0]              slot_free;
-  logic [NUM_CARRIERS*$bits(events_t)-1:0]              events;
-  logic                                                 m_tvalid;
-  logic                                                 m_tready;
-  logic [                      AXIS_W-1:0]              m_tdata;
-  logic [                  AXIS_BYTES-1:0]              m_tkeep;
-  logic                                                 m_tlast;
-  logic [                   CAR_IDX_W-1:0]              m_tid;
-  logic [                  OUT_USER_W-1:0]              m_tuser;
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                                    llr_valid;
+  logic                                    llr_ready;
+  logic [            $bits(llr_rec_t)-1:0] llr;
+  logic [                NUM_CARRIERS-1:0] abort;
+  logic [                NUM_CARRIERS-1:0] abort_done;
+  logic [                NUM_CARRIERS-1:0] slot_free;
+  logic [NUM_CARRIERS*$bits(events_t)-1:0] events;
+  logic                                    m_tvalid;
+  logic                                    m_tready;
+  logic [                      AXIS_W-1:0] m_tdata;
+  logic [                  AXIS_BYTES-1:0] m_tkeep;
+  logic                                    m_tlast;
+  logic [                   CAR_IDX_W-1:0] m_tid;
+  logic [                  OUT_USER_W-1:0] m_tuser;
 
   tbr_egr u_dut (
       .i_clk       (clk),
@@ -26,7 +25,6 @@ module tbr_egr_gate_tb;
       .i_llr_valid (llr_valid),
       .o_llr_ready (llr_ready),
       .i_llr       (llr),
-      .i_epoch     (epoch),
       .i_abort     (abort),
       .o_abort_done(abort_done),
       .o_slot_free (slot_free),
@@ -59,7 +57,6 @@ module tbr_egr_gate_tb;
     // Every flop and macro word starts unknown, and so does the payload.
     llr_valid = 1'b0;
     llr = 'x;
-    epoch = '0;
     abort = '0;
     m_tready = 1'b1;
   end

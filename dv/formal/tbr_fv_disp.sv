@@ -1,16 +1,17 @@
 module tbr_fv_disp
   import tbr_pkg::*;
 (
-    input logic                                     i_clk,
-    input logic                                     i_rst_n,
-    input logic                                     i_lat_valid,
-    input lat_rec_t                                 i_lat,
-    input logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
-    input logic     [ NUM_ENGINES-1:0]              i_load_ready,
-    input logic                                     i_bypass_ready,
-    input logic                                     i_refund_valid,
-    input refund_t                                  i_refund,
-    input logic     [NUM_CARRIERS-1:0]              i_slot_free
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_lat_valid,
+    input lat_rec_t                    i_lat,
+    input logic     [NUM_CARRIERS-1:0] i_lat_drop,
+    input logic     [NUM_CARRIERS-1:0] i_abort,
+    input logic     [ NUM_ENGINES-1:0] i_load_ready,
+    input logic                        i_bypass_ready,
+    input logic                        i_refund_valid,
+    input refund_t                     i_refund,
+    input logic     [NUM_CARRIERS-1:0] i_slot_free
 );
 
   logic                      lat_ready;
@@ -19,15 +20,14 @@ module tbr_fv_disp
   logic                      bypass_valid;
   re_tag_t                   bypass;
 
-  epoch_set_t held_epochs;  // read by tbr_cmd, not here
-
   tbr_disp u_disp (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_lat_valid   (i_lat_valid),
       .o_lat_ready   (lat_ready),
       .i_lat         (i_lat),
-      .i_epoch       (i_epoch),
+      .i_lat_drop    (i_lat_drop),
+      .i_abort       (i_abort),
       .o_search      (search),
       .o_load_valid  (load_valid),
       .i_load_ready  (i_load_ready),
@@ -36,8 +36,7 @@ module tbr_fv_disp
       .o_bypass      (bypass),
       .i_refund_valid(i_refund_valid),
       .i_refund      (i_refund),
-      .i_slot_free   (i_slot_free),
-      .o_held_epochs (held_epochs)
+      .i_slot_free   (i_slot_free)
   );
 
   // ROUTES OF ONE RE

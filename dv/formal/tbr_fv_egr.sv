@@ -1,13 +1,12 @@
 module tbr_fv_egr
   import tbr_pkg::*;
 (
-    input logic                                     i_clk,
-    input logic                                     i_rst_n,
-    input logic                                     i_llr_valid,
-    input llr_rec_t                                 i_llr,
-    input logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] i_epoch,
-    input logic     [NUM_CARRIERS-1:0]              i_abort,
-    input logic                                     i_m_tready
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_llr_valid,
+    input llr_rec_t                    i_llr,
+    input logic     [NUM_CARRIERS-1:0] i_abort,
+    input logic                        i_m_tready
 );
 
   localparam int BEAT_W = AXIS_W + AXIS_BYTES + 1 + CAR_IDX_W + OUT_USER_W;
@@ -29,7 +28,6 @@ module tbr_fv_egr
       .i_llr_valid (i_llr_valid),
       .o_llr_ready (llr_ready),
       .i_llr       (i_llr),
-      .i_epoch     (i_epoch),
       .i_abort     (i_abort),
       .o_abort_done(abort_done),
       .o_slot_free (slot_free),

@@ -521,18 +521,23 @@ module tbr_fv_tb;
 
   // ENGINE LOADING
   // REs arrive in subcarrier order, one symbol of 1 to 8 after another, and
-  // engines and the bypass become ready at random.
+  // engines and the bypass become ready at random. After a rare abort the next
+  // 0 to 3 records are taken under the drop flag, as tbr_cmd counts them.
   logic                       disp_valid;
   lat_rec_t                   disp_lat;
   logic     [NUM_ENGINES-1:0] disp_ready;
   logic                       disp_bypass_ready;
   logic                       disp_free;
+  logic                       disp_abort;
   int                         disp_sc = 0;
   int                         disp_left = 1;
   int                         disp_held = 0;
   int                         disp_loads = 0;
+  int                         disp_drop = 0;
+  int                         disp_drops = 0;
 
   always @(negedge clk) begin
+    disp_abort = ($urandom_range(1999) == 0);
     if (!(disp_valid && !u_disp.lat_ready) || !rst_n) begin
       disp_valid = ($urandom_range(1) == 0);
       disp_lat = '0;
@@ -555,11 +560,15 @@ module tbr_fv_tb;
     if (!rst_n) begin
       disp_sc   <= 0;
       disp_left <= 1;
+      disp_drop <= 0;
     end else begin
       if (disp_valid && u_disp.lat_ready) begin
         disp_sc   <= (disp_left == 1) ? 0 : disp_sc + 1;
         disp_left <= (disp_left == 1) ? $urandom_range(1, 8) : disp_left - 1;
+        if (disp_drop != 0) disp_drops <= disp_drops + 1;
       end
+      if (disp_abort) disp_drop <= $urandom_range(0, 3);
+      else if (disp_valid && u_disp.lat_ready && disp_drop != 0) disp_drop <= disp_drop - 1;
       if (u_disp.load_valid != '0) disp_loads <= disp_loads + 1;
     end
   end
@@ -569,7 +578,8 @@ module tbr_fv_tb;
       .i_rst_n(rst_n),
       .i_lat_valid(disp_valid),
       .i_lat(disp_lat),
-      .i_epoch('0),
+      .i_lat_drop(NUM_CARRIERS'(disp_drop != 0)),
+      .i_abort(NUM_CARRIERS'(disp_abort)),
       .i_load_ready(disp_ready),
       .i_bypass_ready(disp_bypass_ready),
       .i_refund_valid(disp_free),
@@ -584,25 +594,30 @@ module tbr_fv_tb;
   );
 
   // OUTPUT STREAM
-  // Records arrive in slot order, one symbol of 1 to 8 REs after another.
-  logic                                     egr_valid;
-  llr_rec_t                                 egr_rec;
-  logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] egr_epoch;
-  logic     [NUM_CARRIERS-1:0]              egr_abort;
-  logic                                     egr_ready;
-  int                                       egr_seq = 0;
-  int                                       egr_sc = 0;
-  int                                       egr_left = 1;
-  int                                       egr_in_flight = 0;
-  int                                       egr_stalls = 0;
+  // Records arrive in slot order, one symbol of 1 to 8 REs after another. An
+  // abort is followed by 0 to 3 stale records on old slots, and a new record
+  // comes no sooner than the second cycle after the pulse, as from tbr_llr.
+  logic                        egr_valid;
+  llr_rec_t                    egr_rec;
+  logic     [NUM_CARRIERS-1:0] egr_abort;
+  logic                        egr_abort_r = 1'b0;
+  logic                        egr_ready;
+  int                          egr_seq = 0;
+  int                          egr_sc = 0;
+  int                          egr_left = 1;
+  int                          egr_in_flight = 0;
+  int                          egr_stalls = 0;
+  int                          egr_stale_left = 0;
+  int                          egr_stale = 0;
 
   always @(negedge clk) begin
     egr_ready = ($urandom_range(2) == 0);
     egr_abort = ($urandom_range(2999) == 0) ? '1 : '0;
-    egr_valid = rst_n && !egr_abort[0] && (egr_in_flight < 100) && ($urandom_range(1) == 0);
+    egr_valid = rst_n && !egr_abort[0] && (egr_stale_left != 0 || !egr_abort_r) &&
+        (egr_in_flight < 100) && ($urandom_range(1) == 0);
     egr_rec = '0;
-    egr_rec.tag.epoch = egr_epoch[0];
-    egr_rec.tag.slot = SLOT_W'(egr_seq);
+    egr_rec.tag.stale = (egr_stale_left != 0);
+    egr_rec.tag.slot = (egr_stale_left != 0) ? SLOT_W'($urandom) : SLOT_W'(egr_seq);
     egr_rec.tag.sc = SC_W'(egr_sc);
     egr_rec.tag.symbol = 4'd2;
     egr_rec.tag.last = (egr_left == 1);
@@ -613,13 +628,20 @@ module tbr_fv_tb;
   end
 
   always @(posedge clk) begin
+    egr_abort_r <= rst_n && egr_abort[0];
     if (!rst_n || egr_abort[0]) begin
       egr_seq <= 0;
       egr_sc <= 0;
       egr_left <= 1;
       egr_in_flight <= 0;
-      if (!rst_n) egr_epoch <= '0;
-      else egr_epoch[0] <= egr_epoch[0] + 1'b1;
+      egr_stale_left <= rst_n ? $urandom_range(0, 3) : 0;
+    end else if (egr_stale_left != 0) begin
+      egr_in_flight <= egr_in_flight - int'(u_egr.slot_free[0]);
+      if (egr_valid) begin
+        egr_stale_left <= egr_stale_left - 1;
+        egr_stale <= egr_stale + 1;
+      end
+      if (u_egr.stalled_r) egr_stalls <= egr_stalls + 1;
     end else begin
       egr_in_flight <= egr_in_flight + int'(egr_valid) - int'(u_egr.slot_free[0]);
       if (egr_valid) begin
@@ -636,7 +658,6 @@ module tbr_fv_tb;
       .i_rst_n    (rst_n),
       .i_llr_valid(egr_valid),
       .i_llr      (egr_rec),
-      .i_epoch    (egr_epoch),
       .i_abort    (egr_abort),
       .i_m_tready (egr_ready)
   );
@@ -843,6 +864,7 @@ module tbr_fv_tb;
   logic                       flow_valid;
   lat_rec_t                   flow_lat;
   logic                       flow_abort;
+  logic     [            2:0] flow_in_flight;
   logic     [NUM_ENGINES-1:0] flow_engine_free;
   logic                       flow_bypass_free;
   logic                       flow_done;
@@ -852,11 +874,14 @@ module tbr_fv_tb;
   int                         flow_sc = 0;
   int                         flow_left = 1;
   int                         flow_checked = 0;
+  int                         flow_drops = 0;
+  int                         flow_stale = 0;
 
   initial force u_flow.g_carrier[0].pick_r = 8'd3;
 
   always @(negedge clk) begin
     flow_abort = ($urandom_range(2999) == 0);
+    flow_in_flight = 3'($urandom_range(0, 3));
     flow_engine_free = NUM_ENGINES'($urandom);
     flow_bypass_free = 1'($urandom);
     flow_done = ($urandom_range(2) == 0);
@@ -866,7 +891,6 @@ module tbr_fv_tb;
     if (!(flow_valid && !u_flow.lat_ready) || !rst_n) begin
       flow_valid = ($urandom_range(1) == 0);
       flow_lat = '0;
-      flow_lat.job.epoch = u_flow.epoch_r[0];
       flow_lat.job.desc.symbol = 4'd1;
       flow_lat.job.desc.layers = 3'd2;
       flow_lat.job.desc.qam = 4'd2;
@@ -891,6 +915,8 @@ module tbr_fv_tb;
       begin
         flow_checked <= flow_checked + 1;
       end
+      if (u_flow.lat_take[0] && u_flow.lat_drop[0]) flow_drops <= flow_drops + 1;
+      if (u_flow.done && u_flow.llr.tag.stale) flow_stale <= flow_stale + 1;
     end
   end
 
@@ -900,6 +926,7 @@ module tbr_fv_tb;
       .i_lat_valid  (flow_valid),
       .i_lat        (flow_lat),
       .i_abort      (NUM_CARRIERS'(flow_abort)),
+      .i_in_flight  (flow_in_flight),
       .i_engine_free(flow_engine_free),
       .i_bypass_free(flow_bypass_free),
       .i_done       (flow_done),
@@ -922,11 +949,14 @@ module tbr_fv_tb;
     $display("list evictions %0d, heads removed %0d, engine pops %0d, tracked engine pops %0d",
              list_evictions, list_heads, srch_pops, srch_tracked);
     $display("tracked egress pops %0d", flow_checked);
+    $display("dispatch drops %0d, stale egress records %0d, flow drops %0d, stale flow records %0d",
+             disp_drops, egr_stale, flow_drops, flow_stale);
     if (fifo_pops == 0 || cmd_pops == 0 || ing_pops == 0 || llr_grants == 0 || pool_reuse == 0 ||
         disp_loads == 0 || egr_stalls == 0 || cmd_sat_holds == 0 || cmd_sat_clears == 0 ||
         cmd_flight_holds == 0 || cmd_held_aborts == 0 || flight_full == 0 ||
         list_evictions == 0 || list_heads == 0 || srch_pops == 0 || srch_tracked == 0 ||
-        flow_checked == 0) begin
+        flow_checked == 0 || disp_drops == 0 || egr_stale == 0 || flow_drops == 0 ||
+        flow_stale == 0) begin
       $display("TEST FAILED: a property was never exercised");
       $fatal(1);
     end

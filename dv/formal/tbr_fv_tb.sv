@@ -87,14 +87,12 @@ module tbr_fv_tb;
   logic       [NUM_CARRIERS-1:0] cmd_framing;
   logic                          cmd_block_framing;
   events_t    [NUM_CARRIERS-1:0] cmd_events;
-  epoch_set_t [NUM_ENGINES+1:0]  cmd_held;  // tbr_disp, tbr_llr and the engines
-  logic       [NUM_CARRIERS-1:0][EPOCH_W-1:0] cmd_epoch_prev;
   int                            cmd_pops = 0;
   int                            cmd_sat_holds = 0;
   int                            cmd_sat_clears = 0;
 
-  // ABORT writes come in a burst once in every 5,000 cycles, while records
-  // wait, so that the epoch comes round onto records still counted.
+  // ABORT writes come in a burst once in every 5,000 cycles, while takes
+  // wait, so that an abort reloads a drop count that is not yet zero.
   logic abort_burst;
 
   assign abort_burst = cycle % 5000 >= 3000 && cycle % 5000 < 3200;
@@ -179,23 +177,6 @@ module tbr_fv_tb;
     end
   end
 
-  // Held epochs of each unit fade at random, and new ones are those of the
-  // cycle before.
-  always @(posedge clk) begin
-    cmd_epoch_prev <= rst_n ? u_cmd.epoch : '0;
-  end
-
-  always @(negedge clk) begin
-    for (int u = 0; u < NUM_ENGINES + 2; u++) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        for (int e = 0; e < EPOCHS; e++) begin
-          cmd_held[u][c][e] = rst_n && ((cmd_held[u][c][e] && $urandom_range(15) != 0) ||
-              (EPOCH_W'(e) == cmd_epoch_prev[c] && $urandom_range(15) == 0));
-        end
-      end
-    end
-  end
-
   always @(negedge clk) begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       desc_pop[c] = rst_n && u_cmd.desc_view[c].valid[0] && ($urandom_range(19) == 0);
@@ -235,60 +216,33 @@ module tbr_fv_tb;
   end
 
   // RECORDS IN FLIGHT
-  // Records enter with the carrier's epoch, and a take names a counted epoch,
-  // mostly the oldest as the path would. Takes stop for 200 cycles around the
-  // start of the abort burst, so the burst meets records of its target epoch.
-  logic [          1:0] cmd_rec_count;
-  logic [  EPOCH_W-1:0] cmd_rec_epoch;
-  logic                 cmd_take;
-  logic [  EPOCH_W-1:0] cmd_take_epoch;
-  logic                 take_stall;
-  logic                 cmd_was_held = 1'b0;
-  int                   cmd_flight_holds = 0;
-  int                   cmd_held_aborts = 0;
+  // Takes stop for 200 cycles around the start of the abort burst, so the
+  // burst meets records still counted. A record is followed whenever the
+  // checker is free.
+  logic [1:0] cmd_rec_count;
+  logic       cmd_take;
+  logic [1:0] cmd_pick;
+  logic       take_stall;
+  int         cmd_aborts = 0;
+  int         cmd_stale_takes = 0;
+  int         cmd_fresh_takes = 0;
 
   assign take_stall = cycle % 5000 >= 2900 && cycle % 5000 < 3100;
 
-  // The search starts after the given epoch, or at random
-  function automatic logic [EPOCH_W-1:0] pick_counted(epoch_set_t counted, logic [EPOCH_W-1:0] after,
-                                                       logic oldest, output logic found);
-    int start;
-    start = oldest ? int'(after) + 1 : $urandom_range(EPOCHS - 1);
-    found = 1'b0;
-    pick_counted = '0;
-    for (int i = 0; i < EPOCHS; i++) begin
-      if (!found && counted[0][EPOCH_W'(start+i)]) begin
-        found = 1'b1;
-        pick_counted = EPOCH_W'(start + i);
-      end
-    end
-  endfunction
-
   always @(negedge clk) begin
-    epoch_set_t counted;
-    for (int e = 0; e < EPOCHS; e++) begin
-      counted[0][e] = u_cmd.u_check.shadow_r[0][e] != '0;
-    end
-    cmd_rec_epoch = u_cmd.epoch[0];
     cmd_rec_count = ($urandom_range(1) == 0) ? 2'($urandom_range(1, 2)) : 2'd0;
-    if (int'(u_cmd.u_check.shadow_r[0][cmd_rec_epoch]) + int'(cmd_rec_count) >
-        u_cmd.u_check.PATH_RECORDS) begin
+    if (int'(u_cmd.u_check.shadow_r[0]) + int'(cmd_rec_count) > u_cmd.u_check.PATH_RECORDS) begin
       cmd_rec_count = 2'd0;
     end
-    cmd_take_epoch = pick_counted(counted, cmd_rec_epoch, $urandom_range(3) != 0, cmd_take);
-    cmd_take = cmd_take && !take_stall && ($urandom_range(7) != 0);
+    cmd_take = u_cmd.u_check.shadow_r[0] != '0 && !take_stall && ($urandom_range(7) != 0);
+    cmd_pick = 2'($urandom_range(2));
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_was_held <= 1'b0;
-    end else if (psel && !u_cmd.pready && u_cmd.abort_write &&
-                 u_cmd.flight_expect[0][EPOCH_W'(u_cmd.epoch_model_r[0]+1'b1)]) begin
-      cmd_flight_holds <= cmd_flight_holds + 1;
-      cmd_was_held <= 1'b1;
-    end else if (u_cmd.abort_done) begin
-      if (cmd_was_held) cmd_held_aborts <= cmd_held_aborts + 1;
-      cmd_was_held <= 1'b0;
+    if (rst_n && u_cmd.abort_done) cmd_aborts <= cmd_aborts + 1;
+    if (rst_n && u_cmd.u_check.follow_taken) begin
+      if (u_cmd.u_check.ghost_r) cmd_stale_takes <= cmd_stale_takes + 1;
+      else cmd_fresh_takes <= cmd_fresh_takes + 1;
     end
   end
 
@@ -310,61 +264,56 @@ module tbr_fv_tb;
       .i_events           (cmd_events),
       .i_rec_count        (cmd_rec_count),
       .i_rec_carrier      ('0),
-      .i_rec_epoch        (cmd_rec_epoch),
       .i_lat_take         (cmd_take),
       .i_lat_carrier      ('0),
-      .i_lat_epoch        (cmd_take_epoch),
-      .i_disp_held        (cmd_held[0]),
-      .i_srch_held        (cmd_held[NUM_ENGINES+1:2]),
-      .i_llr_held         (cmd_held[1])
+      .i_pick             (cmd_pick)
   );
 
   // RECORD COUNTS
-  // Records enter mostly with one epoch, which changes now and then, and a
-  // take names a counted epoch. Takes stop for 1,600 cycles in every 5,000, so
-  // a count fills to the path's limit.
-  logic [      1:0] flight_rec_count;
-  logic [EPOCH_W-1:0] flight_rec_epoch;
-  logic [EPOCH_W-1:0] flight_fill_epoch = '0;
-  logic             flight_take;
-  logic [EPOCH_W-1:0] flight_take_epoch;
-  logic             flight_stall;
-  int               flight_full = 0;
+  // Takes stop for 1,600 cycles in every 5,000, so a count fills to the
+  // path's limit, and aborts come at random.
+  logic [1:0] flight_rec_count;
+  logic       flight_take;
+  logic       flight_abort;
+  logic [1:0] flight_pick;
+  logic       flight_stall;
+  int         flight_full = 0;
+  int         flight_stale_takes = 0;
+  int         flight_fresh_takes = 0;
 
   assign flight_stall = cycle % 5000 >= 2000 && cycle % 5000 < 3600;
 
   always @(negedge clk) begin
-    epoch_set_t counted;
-    for (int e = 0; e < EPOCHS; e++) begin
-      counted[0][e] = u_flight.u_check.shadow_r[0][e] != '0;
-    end
-    if ($urandom_range(499) == 0) flight_fill_epoch = EPOCH_W'($urandom);
-    flight_rec_epoch = ($urandom_range(7) == 0) ? EPOCH_W'($urandom) : flight_fill_epoch;
     flight_rec_count = 2'($urandom_range(3));
-    if (int'(u_flight.u_check.shadow_r[0][flight_rec_epoch]) + int'(flight_rec_count) >
+    if (int'(u_flight.u_check.shadow_r[0]) + int'(flight_rec_count) >
         u_flight.u_check.PATH_RECORDS) begin
       flight_rec_count = 2'd0;
     end
-    flight_take_epoch = pick_counted(counted, '0, 1'b0, flight_take);
-    flight_take = flight_take && !flight_stall && ($urandom_range(1) == 0);
+    flight_take = u_flight.u_check.shadow_r[0] != '0 && !flight_stall &&
+        ($urandom_range(1) == 0);
+    flight_abort = ($urandom_range(299) == 0);
+    flight_pick = 2'($urandom_range(2));
   end
 
   always @(posedge clk) begin
-    if (rst_n && int'(u_flight.u_check.shadow_r[0][flight_fill_epoch]) ==
-        u_flight.u_check.PATH_RECORDS) begin
+    if (rst_n && int'(u_flight.u_check.shadow_r[0]) == u_flight.u_check.PATH_RECORDS) begin
       flight_full <= flight_full + 1;
+    end
+    if (rst_n && u_flight.u_check.follow_taken) begin
+      if (u_flight.u_check.ghost_r) flight_stale_takes <= flight_stale_takes + 1;
+      else flight_fresh_takes <= flight_fresh_takes + 1;
     end
   end
 
   tbr_fv_cmd_flight u_flight (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_abort      (NUM_CARRIERS'(flight_abort)),
       .i_rec_count  (flight_rec_count),
       .i_rec_carrier('0),
-      .i_rec_epoch  (flight_rec_epoch),
       .i_lat_take   (flight_take),
       .i_lat_carrier('0),
-      .i_lat_epoch  (flight_take_epoch)
+      .i_pick       (flight_pick)
   );
 
   // INPUT STREAM
@@ -378,6 +327,9 @@ module tbr_fv_tb;
   desc_t                    ing_desc;
   logic  [NUM_CARRIERS-1:0] ing_abort;
   int                       ing_pops = 0;
+  int                       ing_cut_active = 0;
+  int                       ing_cut_close = 0;
+  int                       ing_cut_header = 0;
 
   always @(negedge clk) begin
     if (!(ing_tvalid && !u_ing.s_tready) || !rst_n) begin
@@ -401,8 +353,26 @@ module tbr_fv_tb;
     ing_abort = ($urandom_range(499) == 0) ? '1 : '0;
   end
 
+  // Pops, and aborts that end an open symbol, a close-out or a waiting header
   always @(posedge clk) begin
     if (rst_n && |u_ing.desc_pop) ing_pops <= ing_pops + 1;
+    if (rst_n && u_ing.u_ing.job_abort) ing_cut_active <= ing_cut_active + 1;
+    if (rst_n && u_ing.u_ing.close_abort) ing_cut_close <= ing_cut_close + 1;
+    if (rst_n && u_ing.u_ing.step_go && u_ing.u_ing.step_drop && !u_ing.u_ing.accept) begin
+      ing_cut_header <= ing_cut_header + 1;
+    end
+  end
+
+  // The abort fence is exercised only by aborts that end open work, on each of its three paths
+  always @(posedge clk) begin
+    if (cycle == CYCLES - 1) begin
+      $display("ingress aborts of an open symbol %0d, of a close-out %0d, of a waiting header %0d",
+               ing_cut_active, ing_cut_close, ing_cut_header);
+      if (ing_cut_active == 0 || ing_cut_close == 0 || ing_cut_header == 0) begin
+        $display("TEST FAILED: an ingress abort path was never exercised");
+        $fatal(1);
+      end
+    end
   end
 
   tbr_fv_ing u_ing (
@@ -417,14 +387,27 @@ module tbr_fv_tb;
       .i_abort    (ing_abort)
   );
 
-  // LLR ARBITRATION
-  // Results are empty records, so the datapath idles while the grants are checked.
-  logic    [NUM_ENGINES-1:0] llr_valid;
-  logic                      llr_bypass_valid;
-  logic                      llr_out_ready;
-  result_t [NUM_ENGINES-1:0] llr_result;
-  re_tag_t                   llr_bypass;
-  int                        llr_grants = 0;
+  // LLR ARBITRATION AND STALE RECORDS
+  // Results are empty records, so the datapath idles while the grants and the
+  // stale flags are checked. Some records are offered stale, and some carry a
+  // carrier that the small build lacks.
+  logic    [NUM_CARRIERS-1:0] llr_abort;
+  logic    [ NUM_ENGINES-1:0] llr_valid;
+  logic                       llr_bypass_valid;
+  logic                       llr_out_ready;
+  result_t [ NUM_ENGINES-1:0] llr_result;
+  re_tag_t                    llr_bypass;
+  int                         llr_grants = 0;
+  int                         llr_stale_left = 0;
+
+  function automatic re_tag_t llr_random_tag();
+    re_tag_t tag;
+    tag = '0;
+    tag.erased = 1'b1;
+    tag.carrier = CAR_IDX_W'((NUM_CARRIERS > 1 || $urandom_range(15) == 0) ? $urandom_range(1) : 0);
+    tag.stale = ($urandom_range(7) == 0);
+    return tag;
+  endfunction
 
   always @(negedge clk) begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -436,11 +419,14 @@ module tbr_fv_tb;
       llr_bypass_valid = ($urandom_range(3) == 0);
     end
     llr_out_ready = ($urandom_range(3) != 0);
+    llr_abort = '0;
+    if ($urandom_range(15) == 0) begin
+      llr_abort = NUM_CARRIERS'($urandom_range(1, 2 ** NUM_CARRIERS - 1));
+    end
     llr_result = '0;
-    llr_bypass = '0;
-    llr_bypass.erased = 1'b1;
+    llr_bypass = llr_random_tag();
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      llr_result[e].tag.erased = 1'b1;
+      llr_result[e].tag = llr_random_tag();
     end
   end
 
@@ -451,13 +437,26 @@ module tbr_fv_tb;
       if (u_llr.u_llr.u_fv_arb.wait_r == 3'(NUM_ENGINES) && |u_llr.u_llr.u_fv_arb.grant) begin
         llr_grants <= llr_grants + 1;
       end
+      if (u_llr.pop && u_llr.llr.tag.stale) begin
+        llr_stale_left <= llr_stale_left + 1;
+      end
+    end
+  end
+
+  // Checked a cycle before the end of the run, which stops the bench
+  initial begin
+    wait (cycle == CYCLES - 1);
+    $display("stale LLR records left %0d", llr_stale_left);
+    if (llr_stale_left == 0) begin
+      $display("TEST FAILED: no LLR record left stale");
+      $fatal(1);
     end
   end
 
   tbr_fv_llr u_llr (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_epoch       ('0),
+      .i_abort       (llr_abort),
       .i_result_valid(llr_valid),
       .i_result      (llr_result),
       .i_bypass_valid(llr_bypass_valid),
@@ -521,18 +520,23 @@ module tbr_fv_tb;
 
   // ENGINE LOADING
   // REs arrive in subcarrier order, one symbol of 1 to 8 after another, and
-  // engines and the bypass become ready at random.
+  // engines and the bypass become ready at random. After a rare abort the next
+  // 0 to 3 records are taken under the drop flag, as tbr_cmd counts them.
   logic                       disp_valid;
   lat_rec_t                   disp_lat;
   logic     [NUM_ENGINES-1:0] disp_ready;
   logic                       disp_bypass_ready;
   logic                       disp_free;
+  logic                       disp_abort;
   int                         disp_sc = 0;
   int                         disp_left = 1;
   int                         disp_held = 0;
   int                         disp_loads = 0;
+  int                         disp_drop = 0;
+  int                         disp_drops = 0;
 
   always @(negedge clk) begin
+    disp_abort = ($urandom_range(1999) == 0);
     if (!(disp_valid && !u_disp.lat_ready) || !rst_n) begin
       disp_valid = ($urandom_range(1) == 0);
       disp_lat = '0;
@@ -555,11 +559,15 @@ module tbr_fv_tb;
     if (!rst_n) begin
       disp_sc   <= 0;
       disp_left <= 1;
+      disp_drop <= 0;
     end else begin
       if (disp_valid && u_disp.lat_ready) begin
         disp_sc   <= (disp_left == 1) ? 0 : disp_sc + 1;
         disp_left <= (disp_left == 1) ? $urandom_range(1, 8) : disp_left - 1;
+        if (disp_drop != 0) disp_drops <= disp_drops + 1;
       end
+      if (disp_abort) disp_drop <= $urandom_range(0, 3);
+      else if (disp_valid && u_disp.lat_ready && disp_drop != 0) disp_drop <= disp_drop - 1;
       if (u_disp.load_valid != '0) disp_loads <= disp_loads + 1;
     end
   end
@@ -569,7 +577,8 @@ module tbr_fv_tb;
       .i_rst_n(rst_n),
       .i_lat_valid(disp_valid),
       .i_lat(disp_lat),
-      .i_epoch('0),
+      .i_lat_drop(NUM_CARRIERS'(disp_drop != 0)),
+      .i_abort(NUM_CARRIERS'(disp_abort)),
       .i_load_ready(disp_ready),
       .i_bypass_ready(disp_bypass_ready),
       .i_refund_valid(disp_free),
@@ -584,25 +593,30 @@ module tbr_fv_tb;
   );
 
   // OUTPUT STREAM
-  // Records arrive in slot order, one symbol of 1 to 8 REs after another.
-  logic                                     egr_valid;
-  llr_rec_t                                 egr_rec;
-  logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] egr_epoch;
-  logic     [NUM_CARRIERS-1:0]              egr_abort;
-  logic                                     egr_ready;
-  int                                       egr_seq = 0;
-  int                                       egr_sc = 0;
-  int                                       egr_left = 1;
-  int                                       egr_in_flight = 0;
-  int                                       egr_stalls = 0;
+  // Records arrive in slot order, one symbol of 1 to 8 REs after another. An
+  // abort is followed by 0 to 3 stale records on old slots, and a new record
+  // comes no sooner than the second cycle after the pulse, as from tbr_llr.
+  logic                        egr_valid;
+  llr_rec_t                    egr_rec;
+  logic     [NUM_CARRIERS-1:0] egr_abort;
+  logic                        egr_abort_r = 1'b0;
+  logic                        egr_ready;
+  int                          egr_seq = 0;
+  int                          egr_sc = 0;
+  int                          egr_left = 1;
+  int                          egr_in_flight = 0;
+  int                          egr_stalls = 0;
+  int                          egr_stale_left = 0;
+  int                          egr_stale = 0;
 
   always @(negedge clk) begin
     egr_ready = ($urandom_range(2) == 0);
     egr_abort = ($urandom_range(2999) == 0) ? '1 : '0;
-    egr_valid = rst_n && !egr_abort[0] && (egr_in_flight < 100) && ($urandom_range(1) == 0);
+    egr_valid = rst_n && !egr_abort[0] && (egr_stale_left != 0 || !egr_abort_r) &&
+        (egr_in_flight < 100) && ($urandom_range(1) == 0);
     egr_rec = '0;
-    egr_rec.tag.epoch = egr_epoch[0];
-    egr_rec.tag.slot = SLOT_W'(egr_seq);
+    egr_rec.tag.stale = (egr_stale_left != 0);
+    egr_rec.tag.slot = (egr_stale_left != 0) ? SLOT_W'($urandom) : SLOT_W'(egr_seq);
     egr_rec.tag.sc = SC_W'(egr_sc);
     egr_rec.tag.symbol = 4'd2;
     egr_rec.tag.last = (egr_left == 1);
@@ -613,13 +627,20 @@ module tbr_fv_tb;
   end
 
   always @(posedge clk) begin
+    egr_abort_r <= rst_n && egr_abort[0];
     if (!rst_n || egr_abort[0]) begin
       egr_seq <= 0;
       egr_sc <= 0;
       egr_left <= 1;
       egr_in_flight <= 0;
-      if (!rst_n) egr_epoch <= '0;
-      else egr_epoch[0] <= egr_epoch[0] + 1'b1;
+      egr_stale_left <= rst_n ? $urandom_range(0, 3) : 0;
+    end else if (egr_stale_left != 0) begin
+      egr_in_flight <= egr_in_flight - int'(u_egr.slot_free[0]);
+      if (egr_valid) begin
+        egr_stale_left <= egr_stale_left - 1;
+        egr_stale <= egr_stale + 1;
+      end
+      if (u_egr.stalled_r) egr_stalls <= egr_stalls + 1;
     end else begin
       egr_in_flight <= egr_in_flight + int'(egr_valid) - int'(u_egr.slot_free[0]);
       if (egr_valid) begin
@@ -636,7 +657,6 @@ module tbr_fv_tb;
       .i_rst_n    (rst_n),
       .i_llr_valid(egr_valid),
       .i_llr      (egr_rec),
-      .i_epoch    (egr_epoch),
       .i_abort    (egr_abort),
       .i_m_tready (egr_ready)
   );
@@ -740,14 +760,15 @@ module tbr_fv_tb;
   );
 
   // ENGINE
-  // Jobs are small lattices with a positive diagonal. Loads are numbered as the
-  // harness requires, and the tracked job is the fifth after each reset.
-  logic                                    srch_valid;
-  search_t                                 srch_job;
-  logic    [NUM_CARRIERS-1:0][EPOCH_W-1:0] srch_epoch;
-  logic                                    srch_ready;
-  int                                      srch_pops = 0;
-  int                                      srch_tracked = 0;
+  // Jobs are small lattices with a positive diagonal, and one in 16 is loaded
+  // stale. Loads are numbered as the harness requires, and the tracked job is
+  // the fifth after each reset.
+  logic                    srch_valid;
+  search_t                 srch_job;
+  logic [NUM_CARRIERS-1:0] srch_abort;
+  logic                    srch_ready;
+  int                      srch_pops = 0;
+  int                      srch_tracked = 0;
 
   initial force u_srch.pick_r = SC_W'(5);
 
@@ -757,7 +778,7 @@ module tbr_fv_tb;
       srch_valid = ($urandom_range(2) == 0);
       srch_job = '0;
       srch_job.tag.sc = u_srch.loads_r;
-      srch_job.tag.epoch = srch_epoch[0];
+      srch_job.tag.stale = ($urandom_range(15) == 0);
       srch_job.tag.layers = LAYER_W'($urandom_range(1, MAX_LAYERS));
       srch_job.tag.qam = QAM_W'(2 * $urandom_range(1, MAX_QAM_BITS / 2));
       srch_job.tag.list = LIST_W'($urandom_range(1, LEAF_MAX));
@@ -774,11 +795,12 @@ module tbr_fv_tb;
     end
   end
 
+  always @(negedge clk) begin
+    srch_abort = (rst_n && $urandom_range(199) == 0) ? '1 : '0;
+  end
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      srch_epoch <= '0;
-    end else begin
-      if ($urandom_range(1999) == 0) srch_epoch[0] <= srch_epoch[0] + 1'b1;
+    if (rst_n) begin
       if (u_srch.pop) srch_pops <= srch_pops + 1;
       if (u_srch.pop && u_srch.result.tag.sc == u_srch.pick_r) srch_tracked <= srch_tracked + 1;
     end
@@ -796,7 +818,7 @@ module tbr_fv_tb;
   tbr_fv_srch u_srch (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_epoch       (srch_epoch),
+      .i_abort       (srch_abort),
       .i_load_valid  (srch_valid),
       .i_search      (srch_job),
       .i_result_ready(srch_ready),
@@ -843,6 +865,7 @@ module tbr_fv_tb;
   logic                       flow_valid;
   lat_rec_t                   flow_lat;
   logic                       flow_abort;
+  logic     [            2:0] flow_in_flight;
   logic     [NUM_ENGINES-1:0] flow_engine_free;
   logic                       flow_bypass_free;
   logic                       flow_done;
@@ -852,11 +875,14 @@ module tbr_fv_tb;
   int                         flow_sc = 0;
   int                         flow_left = 1;
   int                         flow_checked = 0;
+  int                         flow_drops = 0;
+  int                         flow_stale = 0;
 
   initial force u_flow.g_carrier[0].pick_r = 8'd3;
 
   always @(negedge clk) begin
     flow_abort = ($urandom_range(2999) == 0);
+    flow_in_flight = 3'($urandom_range(0, 3));
     flow_engine_free = NUM_ENGINES'($urandom);
     flow_bypass_free = 1'($urandom);
     flow_done = ($urandom_range(2) == 0);
@@ -866,7 +892,6 @@ module tbr_fv_tb;
     if (!(flow_valid && !u_flow.lat_ready) || !rst_n) begin
       flow_valid = ($urandom_range(1) == 0);
       flow_lat = '0;
-      flow_lat.job.epoch = u_flow.epoch_r[0];
       flow_lat.job.desc.symbol = 4'd1;
       flow_lat.job.desc.layers = 3'd2;
       flow_lat.job.desc.qam = 4'd2;
@@ -891,6 +916,8 @@ module tbr_fv_tb;
       begin
         flow_checked <= flow_checked + 1;
       end
+      if (u_flow.lat_take[0] && u_flow.lat_drop[0]) flow_drops <= flow_drops + 1;
+      if (u_flow.done && u_flow.llr.tag.stale) flow_stale <= flow_stale + 1;
     end
   end
 
@@ -900,6 +927,7 @@ module tbr_fv_tb;
       .i_lat_valid  (flow_valid),
       .i_lat        (flow_lat),
       .i_abort      (NUM_CARRIERS'(flow_abort)),
+      .i_in_flight  (flow_in_flight),
       .i_engine_free(flow_engine_free),
       .i_bypass_free(flow_bypass_free),
       .i_done       (flow_done),
@@ -917,16 +945,21 @@ module tbr_fv_tb;
     $display("late grants %0d, slot reuses %0d, engine loads %0d, output stalls %0d", llr_grants,
              pool_reuse, disp_loads, egr_stalls);
     $display("saturated counter holds %0d, clears %0d", cmd_sat_holds, cmd_sat_clears);
-    $display("ABORT record holds %0d, held ABORT writes done %0d, full record counts %0d",
-             cmd_flight_holds, cmd_held_aborts, flight_full);
+    $display("ABORT writes %0d, followed pops %0d stale and %0d fresh, full record counts %0d",
+             cmd_aborts, cmd_stale_takes + flight_stale_takes, cmd_fresh_takes + flight_fresh_takes,
+             flight_full);
     $display("list evictions %0d, heads removed %0d, engine pops %0d, tracked engine pops %0d",
              list_evictions, list_heads, srch_pops, srch_tracked);
     $display("tracked egress pops %0d", flow_checked);
+    $display("dispatch drops %0d, stale egress records %0d, flow drops %0d, stale flow records %0d",
+             disp_drops, egr_stale, flow_drops, flow_stale);
     if (fifo_pops == 0 || cmd_pops == 0 || ing_pops == 0 || llr_grants == 0 || pool_reuse == 0 ||
         disp_loads == 0 || egr_stalls == 0 || cmd_sat_holds == 0 || cmd_sat_clears == 0 ||
-        cmd_flight_holds == 0 || cmd_held_aborts == 0 || flight_full == 0 ||
+        cmd_aborts == 0 || cmd_stale_takes == 0 || cmd_fresh_takes == 0 ||
+        flight_stale_takes == 0 || flight_fresh_takes == 0 || flight_full == 0 ||
         list_evictions == 0 || list_heads == 0 || srch_pops == 0 || srch_tracked == 0 ||
-        flow_checked == 0) begin
+        flow_checked == 0 || disp_drops == 0 || egr_stale == 0 || flow_drops == 0 ||
+        flow_stale == 0) begin
       $display("TEST FAILED: a property was never exercised");
       $fatal(1);
     end

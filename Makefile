@@ -7,9 +7,16 @@ SHELL := /bin/bash
 TEST_TIMEOUT ?= 900
 # The long suite runs several full symbols per test, up to ten
 LONG_TEST_TIMEOUT ?= 3600
-# The large top generates about 100 MB of C++, which gcc compiles in a few
-# minutes at -O0 and in far longer with optimization.
-TB_OPT ?= -O0
+# The top-level testbench is compiled at -O1, which costs the large build a
+# third more CPU time than -O0 and runs its tests ten times faster. The file
+# that holds the testbench's initial process is the exception. Every test is
+# inlined there into one function of 25 to 30 MB, which gcc compiles in under
+# two CPU minutes at -O0 and had not finished after seven at -O1, so that
+# file stays at -O0 and uses the -O0 header of the slow files. Gate-level builds
+# stay at -O0.
+TB_OPT ?= -O1
+TB_INITIAL := Vtbr_tb_tbr_tb__0
+TB_LEVEL := -O0
 # One job per core, and at most one per 3 GB, because a large-build compile
 # job can take that much. Unit benches build with two jobs each.
 ifeq ($(origin JOBS),undefined)
@@ -55,7 +62,15 @@ TB_CFLAGS := -O2 -std=gnu11 -Wall -Iinclude -Idv/model -I$(TB_DIR) \
 # files that a change leaves alone.
 VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique -Wall -Wno-fatal --timing --binary \
 	--timescale 1ns/1ps --output-groups 0 \
-	--build-jobs $(JOBS) -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+	--build-jobs $(JOBS) -j $(JOBS)
+# The settings for that one file are private, so that the precompiled header
+# of the fast files keeps OPT_FAST, and the rule it gains leaves the default
+# goal alone.
+TB_MAKEFLAGS = -MAKEFLAGS "OPT_FAST=$(TB_LEVEL) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	'--eval=.DEFAULT_GOAL := default' \
+	'--eval=$(TB_INITIAL).o: private override OPT_FAST = -O0' \
+	'--eval=$(TB_INITIAL).o: private override VK_PCH_I_FAST = -include Vtbr_tb__pch.h.slow' \
+	'--eval=$(TB_INITIAL).o: Vtbr_tb__pch.h.slow.gch'"
 
 # The top-level testbench is built with line, branch and cover-point coverage,
 # so make test leaves the data that make coverage reports. COVERAGE=0 gives a
@@ -224,13 +239,14 @@ $(BUILD)/tb/small/Vtbr_tb: $(RTL) $(TB_SV) $(COV_SV) $(BUILD)/tb/libtbc.a $(BUIL
 # Arguments: output folder, design sources, options after the testbench.
 # make gate-smoke builds the same testbench around a netlist.
 define verilate_tb
-	$(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(1) --top-module tbr_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) $(TB_MAKEFLAGS) --Mdir $(1) --top-module tbr_tb \
 	  -LDFLAGS "$(abspath $(BUILD)/tb/libtbc.a) -lm" \
 	  $(2) -I$(TB_DIR) $(TB_DIR)/tbr_tb.vlt $(TB_DIR)/tbr_tb.sv $(3) \
 	  -o Vtbr_tb > $(1)/build.log 2>&1 || \
 	  { grep -m20 '%Error' $(1)/build.log; tail -5 $(1)/build.log; exit 1; }
 endef
 
+$(BUILD)/tb/%/Vtbr_tb: TB_LEVEL = $(TB_OPT)
 $(BUILD)/tb/%/Vtbr_tb:
 	@mkdir -p $(BUILD)/tb/$*
 	rm -f $@
@@ -274,11 +290,14 @@ test:
 	[ $$fail -eq 0 ] && [ $$top -eq 0 ]
 
 # Each target runs serially in a make of its own, so that UNIT_JOBS bounds
-# the benches that run at once.
+# the benches that run at once. Its result line gives the CPU time of the
+# target, bench builds included.
 $(BUILD)/unit/%.result: FORCE
 	@if $(MAKE) --no-print-directory -j1 $* > $(BUILD)/$*.log 2>&1; then r="PASS  $*"; \
 	elif grep -q "^$* " $(KNOWN_ISSUES) 2>/dev/null; then r="KNOWN $* (see $(BUILD)/$*.log)"; \
-	else r="FAIL  $* (see $(BUILD)/$*.log)"; fi; echo "$$r" > $@
+	else r="FAIL  $* (see $(BUILD)/$*.log)"; fi; \
+	times > $(BUILD)/unit/$*.times; echo "$$r, $$($(call times_cpu,$(BUILD)/unit/$*.times)) s CPU" > $@; \
+	rm -f $(BUILD)/unit/$*.times
 
 clean:
 	rm -rf $(BUILD)

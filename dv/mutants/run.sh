@@ -16,11 +16,12 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 # Verilator numbers its DFG temporaries across the whole design, so one changed
 # line renames them in the class header and every C++ file compiles again. The
 # copies are built without DFG, which keeps a rebuild to the files that the
-# mutant changes.
+# mutant changes. The top-level testbench stays at -O0, because the rows run
+# only short tests of the small build and every rebuild compiles again.
 verilator=${VERILATOR:-verilator}
 copy_make() {
   local start=$SECONDS status
-  timeout 3600 make -C "$dir" --no-print-directory BUILD=build JOBS=1 COVERAGE=0 CC="ccache gcc" \
+  timeout 3600 make -C "$dir" --no-print-directory BUILD=build JOBS=1 COVERAGE=0 CC="ccache gcc" TB_OPT=-O0 \
     VERILATOR="$verilator -fno-dfg" QR_JOBS=1 IRC_JOBS=1 LLR_JOBS=1 "$@"
   status=$?
   build_time=$((build_time + SECONDS - start))

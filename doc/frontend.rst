@@ -2,10 +2,11 @@ Tiburon-MIMO front end
 ======================
 
 The front end is two units. tbr_cmd is the APB4 register slave, which checks
-and queues descriptors, aborts carriers and keeps the counters and the
-interrupt. tbr_ing parses the input stream against the queued descriptors and
-turns it into group and RE records for tbr_irc. The register map, the stream
-formats, the reject table and the framing rules are in the interface note.
+and queues descriptors, aborts carriers, flags the records of an aborted job
+that tbr_disp must drop, and keeps the counters and the interrupt. tbr_ing
+parses the input stream against the queued descriptors and turns it into
+group and RE records for tbr_irc. The register map, the stream formats, the
+reject table and the framing rules are in the interface note.
 
 Register slave
 --------------

@@ -197,9 +197,21 @@ concurrent SVA. ``make test-formal-sva`` builds the harnesses in Verilator
 with the SVA versions, and drives them on seeds 1, 2 and 3 with random
 stimulus that keeps to the assumptions, which then act as assertions, and
 with resets in mid-traffic. It fails if a property was never exercised, for
-example if no tracked entry left a queue, no list evicted a record or no
-ABORT write completed after a counted record held it. In
-the engine and dispatch harnesses the SVA versions are registered at the
+example if no tracked entry left a queue or no list evicted a record. For
+the abort properties a run must also have seen each of these:
+
+- an ``ABORT`` write, and in both tbr_cmd harnesses a followed record taken
+  with its ghost stale bit set and another taken with it clear,
+- a record count at its limit of 353 in the tbr_cmd_flight harness,
+- an abort of tbr_ing during an open symbol, during a close-out and while a
+  header waits,
+- a stale LLR record leaving tbr_llr,
+- a record taken and dropped by tbr_disp under the drop flag, and a stale
+  record offered to tbr_egr,
+- in the dispatch and egress harness, a record taken under the drop flag and
+  a stale RE completed by the channel.
+
+In the engine and dispatch harnesses the SVA versions are registered at the
 clock edge and checked one cycle later, because Verilator samples some of
 those expressions after the edge.
 
@@ -219,18 +231,19 @@ proofs do not check:
   the address and data stay stable until PREADY.
 - tbr_cmd is popped only while its head entry is valid.
 - A record entering tbr_cmd_flight names a carrier of the build, a take
-  names a carrier and epoch with a counted record, and the path holds at most
-  353 records of one carrier and epoch. In the tbr_cmd proof a record also
-  enters with its carrier's epoch of that cycle or one of the two before. The
-  RTL assertions ``a_carrier_range``, ``a_taken_counted``, ``a_count_range``
-  and ``a_rec_epoch`` check these in every simulation.
-- The held sets of tbr_disp, the engines and tbr_llr are free, except that a
-  bit clear in all of them may only be set for an epoch its carrier had one
-  or two cycles before.
+  names a carrier with a counted record, and the path holds at most 353
+  records of one carrier. Records of one carrier are taken in the order they
+  entered, as the path keeps each carrier's order. The RTL assertions
+  ``a_carrier_range``, ``a_taken_counted`` and ``a_count_range`` check the
+  first three in every simulation.
+- Aborts are free inputs in every harness except tbr_cmd's, where they come
+  from the ``ABORT`` writes. The drop flags of tbr_disp are free in the
+  tbr_disp harness.
 - The tbr_ing harness replaces tbr_cmd by a model of its queue that takes
-  only descriptors tbr_cmd accepts, with num_re of one. Records leave
-  tbr_ing with the ready inputs held high.
-- An engine holds its result valid until it is granted.
+  only descriptors tbr_cmd accepts, with num_re of one, and empties at an
+  abort. Records leave tbr_ing with the ready inputs held high.
+- An engine holds its result valid, and tbr_disp its bypass record, until
+  tbr_llr takes it.
 - tbr_egr frees reorder slots in the order they were handed out, and only
   while one is held (tbr_disp_pool).
 - The children of one expansion arrive at tbr_list sorted, as
@@ -239,8 +252,8 @@ proofs do not check:
 - An engine job is legal (layers, QAM order, list length and carrier within
   the build), its cap is at most the harness's ``CAP_LIMIT`` (6), and it is
   held until loaded. Each load carries its own load number in the
-  subcarrier field, so tags are unique. Epochs change and the result
-  consumer stalls at will.
+  subcarrier field, so tags are unique. A job may be loaded with its stale
+  flag set, and aborts and stalls of the result consumer come at will.
 
 Two harnesses replace datapaths by stand-ins that allow any behaviour of
 the real unit that the properties can see:
@@ -255,9 +268,13 @@ the real unit that the properties can see:
   tbr_llr by a channel that holds ``CHANNEL`` REs (3). In any cycle it may
   complete any held RE, in any order. The LLR record goes to tbr_egr and
   the refund to tbr_disp in the same cycle, with the expansions used clamped
-  to cap plus levels (none for the bypass). An abort moves the carrier's
-  epoch on, as tbr_cmd does. Only QPSK REs are sent and their LLR bytes are
-  zero, which keeps the byte packer small.
+  to cap plus levels (none for the bypass). A held RE turns stale on an
+  abort of its carrier, as in the engines and tbr_llr, and a stale RE gives
+  its LLR record but no refund. The harness keeps tbr_cmd's drop count per
+  carrier without the path behind it. An abort loads the count with a free
+  value from 0 to 7, and each take of the carrier counts it down while it is
+  not zero. Only QPSK REs are sent and their LLR bytes are zero, which keeps
+  the byte packer small.
 
 Proofs
 ~~~~~~
@@ -309,28 +326,34 @@ The properties are these:
   entries. ``a_push_bound``, a PUSH completes within 16 cycles.
   ``a_cnt_step``, ``a_cnt_hold`` and ``a_cnt_clear``, each counter adds its
   events, saturates at 0xFFFF_FFFF, holds there, and a write clears it.
-- tbr_cmd's ABORT write. ``a_abort_hold``, the write does not complete in
-  the cycle after one in which the target epoch (current plus one) of a
-  carrier it names is held, by a counted record or in a unit's set.
-  ``a_abort_bound``, it completes in the cycle after one in which no named
-  carrier's target is held. ``a_abort_named`` and ``a_abort_epoch``,
-  ``o_abort`` pulses exactly for the carriers that a completing write names,
-  and only their epochs move, by one. ``a_abort_fresh``, in the cycle after
-  an abort the carrier's new epoch is in no held set. The other carrier is
-  seen in the large build only.
+- tbr_cmd's access timing and aborts. ``a_first_access``, every access
+  other than a ``PUSH`` write with a ``PSTRB`` bit set completes in its
+  first access-phase cycle, ``ABORT`` writes included. ``a_abort_named``,
+  ``o_abort`` pulses exactly for the carriers that a completing ``ABORT``
+  write names, in the cycle it completes. The other carrier is seen in the
+  large build only.
 - tbr_cmd_flight, in ``cmd_flight`` and ``cmd``. ``a_flight_count``, each
   count equals the harness's own count of records in less records taken,
   which stays between 0 and 353, so the count never wraps.
-  ``a_flight_held``, the bit of a carrier and epoch in ``o_held_epochs`` is
-  set exactly when the cycle before had a record of it on the path, counted
-  or entering.
+  ``a_flight_drop``, a record that the solver picks as it enters is
+  followed to its take, and it is taken with ``o_lat_drop`` of its carrier
+  equal to its ghost stale bit. An abort of its carrier sets that bit in the
+  cycle the record enters or in any later cycle before the take.
 - tbr_ing. ``a_ing_ready``, TREADY returns within 24 cycles.
   ``a_ing_pop_valid``, a descriptor is popped only when one is queued.
+  ``a_ing_abort_fence``, after an abort of a carrier no RE of that carrier
+  enters the RE buffer until a descriptor has been popped for a header
+  accepted after the abort, so no RE of a job whose header came at or before
+  the abort enters it.
 - tbr_llr. ``a_llr_fair``, a held request is taken after at most
   NUM_ENGINES other transfers. ``a_llr_progress``, it waits at most
   NUM_ENGINES + 1 advancing cycles. ``a_llr_rate``, a transfer is due after
   an untaken request or a repeated offer of the last requester.
-  ``a_llr_one_grant`` and ``a_llr_grant_request``.
+  ``a_llr_one_grant`` and ``a_llr_grant_request``. ``a_llr_refund``, a
+  refund comes in the cycle after a take exactly when the record taken is
+  not stale and names a carrier of the build. ``a_llr_stale_out``, an LLR
+  record leaves with its stale flag set exactly when an abort of its carrier
+  came from its take cycle to the cycle before it leaves.
 - tbr_disp_pool. ``a_pool_exclusive``, a slot is never handed out while
   held, with ``a_pool_in_order``, ``a_pool_count`` and ``a_pool_held``.
 - tbr_disp. ``a_disp_one_engine``, ``a_disp_engine_ready``,
@@ -351,20 +374,44 @@ The properties are these:
   (16 + 4 into 16) are given under List merges.
 - tbr_srch. ``a_srch_bound``, a thread expands at most cap + levels times.
   ``a_srch_predecision``, the pre-decided node is the least head of A, B and
-  E. ``a_srch_fresh_start``, no stale job starts. ``a_srch_loaded_once`` and
+  E. ``a_srch_fresh_start``, a job starts only if it is the latest load,
+  was loaded with its stale flag clear and its carrier has not been aborted
+  since, the cycle of the load included. ``a_srch_loaded_once`` and
   ``a_srch_result_once``, a result belongs to a loaded job and leaves once.
-  The covers ``c_srch_predecided`` and ``c_srch_tracked`` reach a
-  pre-decision from list A and the result of the tracked job.
-- tbr_disp with tbr_egr. ``a_flow_order`` and ``a_flow_once``, each RE
-  leaves the reorder buffer once and in dispatch order, per carrier.
-  ``a_flow_slot``, no reorder slot is held twice. The large build adds
-  aborts of either carrier. The covers ``c_flow_second`` and
-  ``c_flow_engine`` reach a second RE, and the tracked RE from an engine,
-  leaving egress.
+  ``a_srch_stale_result``, a result leaves with its stale flag set exactly
+  when its job was loaded in or before the cycle of its carrier's last
+  abort. ``a_srch_loaded_stale_dropped``, a job loaded with its stale flag
+  set gives no result. The covers ``c_srch_predecided``, ``c_srch_tracked``
+  and ``c_srch_stale_result`` reach a pre-decision from list A, the result
+  of the tracked job and a result that leaves stale.
+- tbr_disp with tbr_egr. REs of each carrier are numbered at three points:
+  as tbr_disp takes them without the drop flag, as they leave its load stage
+  and as they leave the reorder buffer. ``a_flow_order``, the followed RE
+  leaves the load stage and the reorder buffer under its own number and
+  with its own subcarrier. ``a_flow_once``, no RE leaves a point while none
+  is outstanding there. An abort restarts only its own carrier's numbering,
+  so a stale record let through at any point breaks these checks.
+  ``a_flow_slot``, no two REs of a carrier that are not stale hold one
+  reorder slot. In the large build either carrier can be aborted while the
+  other runs. The covers ``c_flow_second`` and ``c_flow_engine`` reach a
+  second RE, and the tracked RE from an engine, leaving egress.
 
-Some assertions only help induction close (``a_fifo_slot``, ``a_cmd_slot``,
-``a_cmd_push_count``, ``a_pool_owned``, and for tbr_llr ``a_llr_owner``,
-``a_llr_count`` and ``a_llr_turn``). They are proved with the others.
+Some assertions only help induction close. They are proved with the
+others:
+
+- ``a_fifo_slot``, ``a_cmd_slot``, ``a_cmd_push_count``, ``a_cmd_decode``,
+  ``a_cmd_abort_fire`` and ``a_pool_owned``,
+- for tbr_cmd_flight, ``a_flight_drop_count`` (no drop count exceeds the
+  harness's count, and ``o_lat_drop`` is high exactly while the drop count
+  is not zero) and ``a_flight_follow`` (the followed record is counted, and
+  lies within its carrier's drop count exactly when its ghost bit is set),
+- for tbr_llr, ``a_llr_owner``, ``a_llr_count`` and ``a_llr_turn`` of the
+  arbitration, ``a_llr_inside`` (the stages and the output FIFO hold exactly
+  the records taken and not stale that have not left, and no count of
+  stale records exceeds them), ``a_llr_stale_order`` (the flag of each stage
+  matches its place in the leaving order) and ``a_llr_fifo`` (the FIFO's
+  pointers agree with its count, and the flag and carrier kept for its tail
+  are those of its second entry).
 
 List merges
 ~~~~~~~~~~~
@@ -421,24 +468,28 @@ since outside greedy completion each head it selects must be strictly least
 Bounded proofs
 ~~~~~~~~~~~~~~
 
-The engine, dispatch and egress, and tbr_ing progress proofs are bounded,
-because their state does not yield to induction within the time limit:
+The engine, dispatch and egress, and tbr_ing proofs are bounded, because
+their state does not yield to induction within the time limit:
 
 - Engine. A job of cap 1 and one layer can retire with its result in cycle
   13 (``srch_cover``), so the small build follows such a job to its end and
   longer jobs through their first four loop passes. ``a_srch_bound`` is
   reached only by jobs short enough to exhaust their cap within the depth,
-  while ``a_srch_predecision``, ``a_srch_fresh_start`` and the job
-  accounting are checked on each pass that fits.
+  while ``a_srch_predecision``, ``a_srch_fresh_start``, the stale flags and
+  the job accounting are checked on each pass that fits.
 - Dispatch and egress. The first RE leaves the reorder buffer in cycle 9
   (``flow_cover``). Only the large build has two carriers, so the isolation
   of one carrier from the other's abort is shown over its shorter window
-  only.
-- tbr_ing progress, with descriptors of one RE. A stall that starts by cycle
-  14 is followed past the 24 cycles that ``a_ing_ready`` allows. abc pdr does
-  not converge, and k-induction fails on an unreachable state of the queue
-  model (``a_ing_pop_valid``). Closing it needs invariants that relate the
-  parser state, the close-out index and the queue model.
+  only. That window does not reach a stale RE leaving the bypass register.
+  With the bypass register's flag update changed from OR to AND (mutant
+  M08), ``flow_large`` passes and ``flow_small`` fails ``a_flow_once`` at
+  step 12.
+- tbr_ing, in the small build with descriptors of one RE. A stall that
+  starts by cycle 14 is followed past the 24 cycles that ``a_ing_ready``
+  allows. abc pdr does not converge, and k-induction fails on an unreachable
+  state of the queue model (``a_ing_pop_valid``). Closing it needs
+  invariants that relate the parser state, the close-out index and the queue
+  model.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,10 +504,14 @@ We rely on simulation for the rest:
   bound of a queued job is past the proof depth.
 - The last step from the stage proofs of the large leaf merge to
   ``a_list_leaf_kept`` is argued, not proved.
-- The tbr_llr and tbr_disp proofs cover arbitration and routing, not the
-  data that is routed.
+- The tbr_llr, tbr_disp and dispatch and egress proofs cover arbitration,
+  routing, order, refunds and stale flags, not the data that is routed.
 - No proof covers tbr_irc, tbr_qr or tbr_rot, or the arithmetic of the
-  expansion other than the growth of the child metric.
+  expansion other than the growth of the child metric. The tbr_cmd_flight
+  proofs assume that the path from the RE buffer to tbr_disp keeps each
+  carrier's order.
+- The tbr_ing proof has one carrier, so its abort fence is checked with two
+  carriers only by the RTL assertion ``a_abort_fence`` in simulation.
 - The concurrent assertions inside the RTL are checked in simulation only,
   because Yosys does not take them.
 - The SVA bench runs the small build only. It moves two tbr_cmd counters

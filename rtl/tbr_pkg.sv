@@ -201,7 +201,7 @@ package tbr_pkg;
   // Tag of a dispatched RE, carried through the engines, tbr_llr and tbr_egr
   typedef struct packed {
     logic [CAR_IDX_W-1:0] carrier;
-    logic stale;  // an abort of its carrier has come since the RE left tbr_disp's queue
+    logic stale;  // its carrier was aborted in or after the cycle it left tbr_disp's load stage
     logic [SLOT_W-1:0] slot;
     logic [SYMBOL_W-1:0] symbol;
     logic [SC_W-1:0] sc;

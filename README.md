@@ -162,7 +162,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - `make pnr-link` times the engine and tbr_rot with models of their synthesis, because they are not laid out whole.
 - The parts of split units keep 40% of the period on every port, so their port budgets do not add up. The paths between the parts of a unit are timed only by `make synth`, before placement. The port shares also assume that the reset reaches the block from a synchronizer flop on the block's clock and crosses the top's buffer tree in at most 407 ps, which no run checks.
 - A held `ABORT` write has no fixed bound: it waits until the REs it would make current again are dropped, and those can wait behind the other carrier's REs as long as its sink stalls. The APB port serves no other access meanwhile.
-- The proofs of the RE record counts in tbr_cmd (`tbr_cmd_flight`) and of the held `ABORT` write assume that the path holds at most 353 records of one carrier and epoch and that a record enters with its carrier's epoch of that cycle or one of the two before. RTL assertions check both in simulation only.
+- The proofs of the RE record counts and drop flags in tbr_cmd (`tbr_cmd_flight`) assume that the path from the RE buffer to tbr_disp holds at most 353 records of one carrier and keeps each carrier's order. Only simulation checks these, the bound by an RTL assertion.
 - `rtl/tbr_cmd.sv` holds 613 lines of logic (715 with comments and blank lines), past the 600-line guide of the house style.
 - The whitening review found four cases that the RTL and the model still show, each a failing directed test in the known-issues list: the whitened error exceeds the whitening note's bound on a near-singular covariance at g = 1 (`test-irc-w2`, 164 LSB against 136), the pivot floor is compared with scaled-down pivots and can flag a positive pivot (`test-irc-w4`), the pivot cause can set after a finished abort of its carrier (`irc_abort_pivot`), and the bench's check of q is narrower than the bound (`test-irc-w6`). In every case the RTL matches the model bit for bit, and none is a data corruption or a hang: they concern the precision bound and the pivot cause. `doc/design_review.rst` gives the cases and the proposed fixes.
 - Mutant equivalence is proved with Yosys's `equiv_simple` and `equiv_induct` directly, not with eqy or mcy. eqy's SAT strategy with one partition per module proved M20 and M24. On M17 (tbr_srch) the out-of-memory killer ended both runs beside other jobs, the first at 10.6 GB and the second with eqy's default partitions, so eqy has not been tried there to its end.
@@ -170,7 +170,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The large build's engine result buffer has 2 entries, so a thread waits a pass when three threads stop together (187 waits over 4 full symbols on both carriers).
 - The rank flag catches about 90% of rank-2 groups at 4 layers at 20 dB. It misses a spanned column with combining weights beyond the loose test's reach, and catches a group with a single spanned column only when the weights' energy is below 1.25.
 - The QR bench's forward error bounds for R and G include the conditioning of the rows above, a widening made after seed 55 exceeded the previous bound while the backward error check passed.
-- The engine proofs are bounded (depth 20 in the small build and 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (depths 16 and 12) and the tbr_ing progress proof (depth 40, num_re of 1). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
+- The engine proofs are bounded (depth 20 in the small build and 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (depths 16 and 12) and the tbr_ing proof (depth 40, num_re of 1, one carrier). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
 - The assertions inside the RTL modules sit under `ifndef SYNTHESIS`, which the formal front end defines, so they are checked in Verilator only and never enter a proof (those of `tbr_list`, the drop flag copies among them, included).
 - The SVA copies of the proofs run in Verilator in the small build only, so the large build's properties (the two-carrier abort cases of tbr_disp with tbr_egr among them) are checked by the proofs alone.
 - The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.

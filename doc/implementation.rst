@@ -55,19 +55,16 @@ APB request to response            30%, APB master   40%, tbr_cmd      30%, APB 
 Descriptor pop to read data        30%, tbr_ing      40%, tbr_cmd      30%, APB master
 Abort to abort done                25%, tbr_cmd      25%, tbr_egr      50%, tbr_cmd
 Sink ready to event counts         40%, sink         20%, tbr_egr      40%, tbr_cmd
-Epoch to search record             25%, tbr_cmd      35%, tbr_disp     40%, tbr_srch
-Epoch to load valid                25%, tbr_cmd      50%, tbr_disp     25%, tbr_srch
 Load ready to load valid           55%, tbr_srch     20%, tbr_disp     25%, tbr_srch
-Epoch to load valid, via engine    25%, tbr_cmd      30%, tbr_srch,    25%, tbr_srch
-                                                     20%, tbr_disp
 Bypass ready to load valid         30%, tbr_llr      45%, tbr_disp     25%, tbr_srch
 Lattice record to lattice ready    30%, tbr_rot      30%, tbr_disp     40%, tbr_rot
-Epoch to lattice ready             25%, tbr_cmd      35%, tbr_disp     40%, tbr_rot
+Drop flag to lattice ready         25%, tbr_cmd      35%, tbr_disp     40%, tbr_rot
 Reset to a ready or valid          25%, reset tree   15% or more       60% or less
 =================================  ================  ================  ================
 
-``o_abort`` and ``o_epoch`` of tbr_cmd leave from registers, so they take an
-output delay of 75% and every receiver sees them at 25%. The reset reaches
+``o_abort`` and ``o_lat_drop`` of tbr_cmd leave from registers, so they take
+an output delay of 75% and every receiver sees them at 25%. No unit passes
+``i_abort`` to an output without a register, except tbr_egr's abort done. The reset reaches
 the top's ``i_rst_n`` at 10% and every unit's ``i_rst_n`` at 25%. These rest
 on two assumptions that no run checks: the system drives the reset from a
 synchronizer flop on ``core_clock``, and the top's reset buffer tree takes at

@@ -328,17 +328,14 @@ still ideal and nothing is routed. Buffer removal inside ``repair_timing`` is
 skipped, because it crashes the OpenROAD build that we use. The target reuses
 a netlist that is newer than the RTL and the synthesis scripts.
 
-We measured both targets at 2,712 ps. ``make synth-engine`` ran on commit
-fd4aadb, which holds the RTL described here. ``make place-engine`` has not
-been run on this RTL. Its result below is from commit 1bb3539, whose engine
-still compared abort epochs at ``i_epoch`` and had a path from that port to
-``o_load_ready``.
+We measured both targets at 2,712 ps on commit fd4aadb, which holds the RTL
+described here.
 
 ==========================================  =========  =====================  ==========================
 Run                                         Commit     Worst slack            Failing endpoints
 ==========================================  =========  =====================  ==========================
 ``make synth-engine``                       fd4aadb    +0.78 ns               none
-``make place-engine``                       1bb3539    +0.004 ns              none
+``make place-engine``                       fd4aadb    +0.0005 ns             none
 ==========================================  =========  =====================  ==========================
 
 Before placement the worst path runs from the result buffer read pointer
@@ -351,12 +348,11 @@ worst path through logic is the adder tree of the partial residual in stage 2,
 with 0.85 ns of slack. The list merges keep at least 1.28 ns. ``o_load_ready``
 settles 1,490 ps after the clock, and no path reaches it from ``i_abort``.
 
-On commit 1bb3539 the placed engine met 2,712 ps at the slow corner with 4 ps
-to spare, and ``repair_timing`` left no failing endpoint. The worst path ran
-from the key of E1 (``s1_e_r``) through the comparators of the leaf column
-insertion and the select tree of its column into the stage 2 leaf register
-(``s2_leaf_r``). The margin is small, so any logic added to the stage 1 leaf
-insertion must be timed again.
+The placed engine meets 2,712 ps at the slow corner with 0.5 ps to spare.
+Before ``repair_timing`` 118 endpoints failed, by up to 394 ps, and the
+repair resized 31 cells and left none failing, so the margin is that of a
+repair that stops once every endpoint is met, not a measure of headroom.
+Any logic added to the engine must be placed and timed again.
 
 Area
 ~~~~

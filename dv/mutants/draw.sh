@@ -10,7 +10,7 @@ ops=(' == @ != ' ' != @ == ' ' && @ || ' ' || @ && ' ' + @ - ' ' - @ + '
      ' < @ <= ' ' > @ >= ' ' <= @ < ' ' >= @ > ' "1'b1@1'b0" "1'b0@1'b1"
      "'0@'1" ' & @ | ' ' | @ & ' '!@')
 
-control_re='valid|ready|state|count|cnt|ptr|last|full|empty|pop|push|abort|epoch|slot|busy|done|free|grant|sel|flush|drop|term|retire'
+control_re='valid|ready|state|count|cnt|ptr|last|full|empty|pop|push|abort|stale|slot|busy|done|free|grant|sel|flush|drop|term|retire'
 
 candidates() {
   for f in rtl/tbr_*.sv; do

@@ -8,7 +8,7 @@ second 256-bit AXI4-Stream. Firmware drives it with one descriptor per
 carrier per OFDM symbol over APB4. Everything runs on one 368.64 MHz clock.
 
 ```
- APB4 ──> tbr_cmd ── descriptor queues, abort epochs ───────────────────────┐
+ APB4 ──> tbr_cmd ── descriptor queues, abort, drop flags ───────────────────┐
             ^ counters, irq                                                  v
  AXI4-S ─> tbr_ing ─> tbr_irc ─> tbr_qr ─> tbr_rot ─> tbr_disp ─> tbr_srch x E ─> tbr_llr ─> tbr_egr ─> AXI4-S
  (H, cov, REs)          │  REs ─────────────^            │   (tbr_list inside)       ^      (LLRs)
@@ -37,7 +37,7 @@ carrier per OFDM symbol over APB4. Everything runs on one 368.64 MHz clock.
 - Sorted MMSE QR with a sigma squared floor, and rank flags that judge each diagonal against the noise and the column's own energy
 - Deterministic expansion pool, so every cap and LLR depends on the carrier's own data only
 - LLRs in subcarrier order per carrier, tagged with carrier, symbol and subcarrier, under any output backpressure
-- Per-carrier abort that leaves the other carrier bit-identical, with an abort epoch that never comes round while a record of it is still inside the block
+- Per-carrier abort that leaves the other carrier bit-identical, as often as firmware writes `ABORT`, each write completing in its first access cycle
 - Sticky saturating counters and a level interrupt
 
 | | large (`rtl/tbr_large.f`) | small (`rtl/tbr_small.f`) |
@@ -129,7 +129,7 @@ of this RTL is not complete, as the known issues say.
 | Robustness mix on full symbols, other carrier against a clean run of its own input (release) | bit-identical, counters equal to the model's | both hold | `make test-long` (`robust_full`) |
 | Input stall after a truncated symbol of 1,638 missing REs (release) | the interface specification's bound, 2,226 cycles here | 1,697 cycles | `make test-long` (`robust_full`) |
 | Head-of-line drain after a long sink stall | | 1.00 RE/cycle | `make test` (`hol_drain`) |
-| Longest held `ABORT` write: eighth of eight back to back while the aborted job's REs are in the front end, random bursts of up to 20 writes under traffic (40 bursts), and a write whose REs wait behind the other carrier's | | 213 cycles (small), 365 cycles (large); 239 (small), 1,196 (large); 748 (large) behind the other carrier's REs while the sink stops for 600 cycles | `make test` (`abort_repeat +ABORTS=8`), `abort_storm` with the plusargs of the long list, run alone, and `make test` (`abort_held_behind`) |
+| Longest wait of an `ABORT` write: 7, 8, 9 and 16 back to back while the aborted job's REs are in the front end, the eighth while the other carrier pushes and sends a packet, random bursts under traffic, and writes whose REs wait behind the other carrier's while the sink stops | 0 cycles (first access cycle) | 0 cycles in every test, and every other APB access but a strobed `PUSH` checked the same way in every test | `make test` (`abort_repeat`, `abort_other_push`, `abort_behind_other`, `abort_storm`), `make test-long` (`abort_storm` long rows) |
 | 4x4 16-QAM vector error rate at 1e-2 vs exhaustive ML, seeds 1, 2, 3 (release) | within 0.3 dB | 0.18, 0.19, 0.17 dB (60,000 vectors a point) | `make accuracy` |
 | Whitening, 2 layers of 16-QAM with one interferer at 0 to 40 dB above the noise, irc=1 vs float ML on the whitened signal (release) | within 0.3 dB | 0.00 to 0.03 dB (40,000 vectors a point) | `make accuracy` |
 | 4x4 64-QAM at 24 dB, LLR signs agreeing with unbounded max-log where above 1.0 (release) | at least 99% | 99.83% | `make accuracy` |
@@ -140,7 +140,7 @@ of this RTL is not complete, as the known issues say.
 | Engine worst slack before placement, slow corner, 2,712 ps | 0 ps or more | +0.68 ns, no failing endpoint, on commit 1bb3539 | `make synth-engine` |
 | Engine worst slack after placement, slow corner, 2,712 ps | 0 ps or more | +0.004 ns, no failing endpoint, on commit 1bb3539 | `make place-engine` |
 | Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 14 of 18 run on this RTL, all pass. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +19.4 ps (`tbr_qr_pivot`, BC). `tbr_list`, `tbr_rot_row`, `tbr_qr_out` (ended unfinished in detailed routing), `tbr_irc_apply_row` and the shells have not been laid out again (see the known issues) | `make pnr UNIT=<unit>`, each on its own |
-| Abort and epoch paths across units, small build, with routed models of tbr_cmd, tbr_egr, tbr_ing and tbr_disp and synthesized ones of the engines and tbr_rot | 0 ps or more on every link, each unit within its own shares | every link and unit passes at both corners on commit 264e1aa, smallest +681 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,162 ps | `make pnr-link` |
+| Abort and drop-flag paths across units, small build, with routed models of tbr_cmd, tbr_egr, tbr_ing and tbr_disp and synthesized ones of the engines and tbr_rot | 0 ps or more on every link, each unit within its own shares | every link and unit passes at both corners on commit 264e1aa, smallest +681 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,162 ps | `make pnr-link` |
 | Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` and `abort` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_llr, tbr_egr and the netlists `tbr_irc` and `tbr_irc_apply` of commit 7b76ece and tbr_srch of commit 264e1aa pass, and each fails without reset. tbr_rot and the other ten netlists of tbr_irc and tbr_qr, whose modules are unchanged, passed on the release RTL (release) | `make gate-check`, `make gate-smoke` |
 | Linked large build, worst setup slack at the slow and fast corners, every link timed, shares of this RTL | 0 ps or more | +484 and +889 ps on commit 5a83d5d, the smallest link (engine load ready into the tbr_disp pool) | `make synth` |
 | Wall time of the whole-design synthesis and linked timing | well under two hours | 68 minutes on four cores (`taskset -c 0-3`) beside `.ci/run` and two layouts on the other four, 10,485 CPU seconds (release: 41 minutes, 5,589 CPU seconds) | `make synth` |
@@ -161,9 +161,7 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The linked timing of `make synth` is of commit 5a83d5d. The engine has changed since in two ways that keep every port the same in every cycle (proved by Yosys equivalence): its stop decision lets the first child's leaf test enter the load ready last, and `tbr_list` keeps a copy of its drop flag for every two list entries. The engine's own check (`make synth-unit`, commit abf5b9f, +322 ps) and `make synth-engine` and `make place-engine` (commit 1bb3539) have timed these changes, the linked large build has not.
 - `make pnr-link` times the engine and tbr_rot with models of their synthesis, because they are not laid out whole.
 - The parts of split units keep 40% of the period on every port, so their port budgets do not add up. The paths between the parts of a unit are timed only by `make synth`, before placement. The port shares also assume that the reset reaches the block from a synchronizer flop on the block's clock and crosses the top's buffer tree in at most 407 ps, which no run checks.
-- A held `ABORT` write has no fixed bound: it waits until the REs it would make current again are dropped, and those can wait behind the other carrier's REs as long as its sink stalls. The APB port serves no other access meanwhile.
 - The proofs of the RE record counts and drop flags in tbr_cmd (`tbr_cmd_flight`) assume that the path from the RE buffer to tbr_disp holds at most 353 records of one carrier and keeps each carrier's order. Only simulation checks these, the bound by an RTL assertion.
-- `rtl/tbr_cmd.sv` holds 613 lines of logic (715 with comments and blank lines), past the 600-line guide of the house style.
 - The whitening review found four cases that the RTL and the model still show, each a failing directed test in the known-issues list: the whitened error exceeds the whitening note's bound on a near-singular covariance at g = 1 (`test-irc-w2`, 164 LSB against 136), the pivot floor is compared with scaled-down pivots and can flag a positive pivot (`test-irc-w4`), the pivot cause can set after a finished abort of its carrier (`irc_abort_pivot`), and the bench's check of q is narrower than the bound (`test-irc-w6`). In every case the RTL matches the model bit for bit, and none is a data corruption or a hang: they concern the precision bound and the pivot cause. `doc/design_review.rst` gives the cases and the proposed fixes.
 - Mutant equivalence is proved with Yosys's `equiv_simple` and `equiv_induct` directly, not with eqy or mcy. eqy's SAT strategy with one partition per module proved M20 and M24. On M17 (tbr_srch) the out-of-memory killer ended both runs beside other jobs, the first at 10.6 GB and the second with eqy's default partitions, so eqy has not been tried there to its end.
 - Mutants M01 (tbr_cmd reset value) and M11 (tbr_qr_pivot bank reset value) are waived with their reasons in the table, which is the limit of two. The Yosys equivalence passes do not close on a differing reset value.

@@ -290,8 +290,8 @@ static void test_pack(int small)
   tbr_build b;
   tbr_build_init(&b, small);
 
-  const int job = 64, pos = 20;
-  const int tag = small ? 50 : 58;
+  const int job = 61, pos = 20;
+  const int tag = small ? 48 : 56;
   const int lattice = small ? 32 + 128 : 64 + 512;
   const int perm_rank = small ? 4 : 12;
   const int leaf = small ? 4 * 5 + 57 : 8 * 6 + 57;

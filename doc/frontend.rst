@@ -124,7 +124,8 @@ Records in flight
 ~~~~~~~~~~~~~~~~~
 
 RE records pass from tbr_ing's RE buffer through tbr_irc and tbr_rot to
-tbr_disp's input, and this path keeps the order of each carrier's records. ``tbr_cmd_flight`` counts them per carrier. The count rises by
+tbr_disp's input, and this path keeps the order of each carrier's records.
+``tbr_cmd_flight`` counts them per carrier. The count rises by
 ``i_rec_count`` (zero to two records a cycle, from the staged-beat register
 in front of tbr_ing's RE buffer) and falls by one at every ``i_lat_take``
 (``lat_valid && lat_ready`` at tbr_disp), stale or not. tbr_irc and tbr_rot
@@ -312,7 +313,8 @@ records) is full, or while the RE buffer (8 records, written two a cycle and
 read one a cycle) could not take a further beat. At group 4 and 0.5 RE a
 cycle ``TREADY`` therefore stays high while tbr_irc takes one RE record a
 cycle, whether the beats of a group come back to back or are spread over the
-group's 8 cycles (16 at 0.25 RE a cycle). A beat accepted in cycle t can be offered as a record in cycle t + 2.
+group's 8 cycles (16 at 0.25 RE a cycle). A beat accepted in cycle t can be
+offered as a record in cycle t + 2.
 
 A close-out stages one erased RE in every cycle in which the RE buffer has
 room, so it runs at the rate at which tbr_irc takes RE records. tbr_irc,

@@ -103,10 +103,10 @@ The exceptions are these:
   hold after clock tree synthesis.
 - Hold is repaired with a margin of 30 ps (``HOLD_SLACK_MARGIN``), because the
   repair sees estimated parasitics and sign-off sees extracted ones. On the
-  fourteen layouts timed with their extracted parasitics (Layout) the smallest
-  hold slack is 19.4 ps, at BC in ``tbr_qr_pivot``, which is 10.6 ps below
-  the repair's target. The margin stays at 30 ps, so every layout keeps 19 ps
-  of hold slack or more.
+  layouts timed with their extracted parasitics (Layout) the smallest hold
+  slack is 16.5 ps, at BC in ``tbr_irc_buffer``, which is 13.5 ps below the
+  repair's target. Every layout keeps a positive hold slack with this margin,
+  so it stays at 30 ps.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script
   (``SYN_AREA_UNITS``) to save synthesis time. They are wide adder arrays with
   much setup slack, and the speed script takes 26 s of ABC on a CORDIC stage
@@ -130,33 +130,30 @@ under each RAM owner (``MACRO_OWNERS_<unit>``). It fails on a latch, a
 negative setup slack or an owner without a macro. tbr_list is synthesized
 inside tbr_srch.
 
-Measured with ``make synth`` on commit 5a83d5d, whose netlists of tbr_irc
-and tbr_qr are checked by ``make synth-abstract`` inside it, and with
-``make synth-unit`` on the netlists of the same run for tbr_cmd, tbr_ing,
-tbr_rot and tbr_disp. The tbr_llr and tbr_egr rows are ``make synth-unit``
-on commit ead3267, and the tbr_srch row on commit abf5b9f, whose stop
-decision lets the first child's leaf test enter the load ready last (large
-build, port shares above, slack in ps, hold before any repair, "Internal" is
-register to register at WC):
+Measured with ``make synth`` on commit 85acef1 for tbr_irc, tbr_qr and
+tbr_srch, whose netlists are checked by ``make synth-abstract`` inside it.
+The other rows are ``make synth-unit`` on older commits: tbr_cmd, tbr_ing,
+tbr_rot and tbr_disp on 5a83d5d, tbr_llr and tbr_egr on ead3267. Of these
+only tbr_rot is unchanged since, and the linked run below times the others on
+this RTL with their real logic (large build, port shares above, slack in ps,
+hold before any repair, "Internal" is register to register at WC):
 
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 Unit      Cells      Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Internal  Result
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 tbr_cmd   10,463     1,752   0       407.8     628.9     38.4     -6.4     1923.8    pass
 tbr_ing   32,181     5,603   0       709.0     765.8     37.8     -6.8     1743.3    pass
-tbr_irc   1,154,417  57,848  22      363.5     959.4     0.0      -6.8     1344.1    pass
-tbr_qr    1,489,863  98,737  48      1067.8    1216.4    32.6     -6.4     1531.4    pass
+tbr_irc   1,154,210  57,800  22      363.4     960.5     0.0      -6.8     1344.0    pass
+tbr_qr    1,466,642  98,722  48      977.3     1185.9    32.6     -6.4     1466.5    pass
 tbr_rot   118,881    17,600  8       375.4     606.7     0.0      0.0      1151.6    pass
 tbr_disp  37,473     6,246   14      327.2     438.6     0.0      -6.8     1355.1    pass
-tbr_srch  147,348    29,865  0       322.3     557.3     37.8     -6.8     1130.4    pass
+tbr_srch  155,248    29,841  0       249.6     560.3     60.7     5.4      987.1     pass
 tbr_llr   294,178    19,758  0       207.4     526.3     37.8     -6.8     1005.5    pass
 tbr_egr   24,697     3,450   12      372.6     459.6     0.0      -6.4     1344.0    pass
 ========  =========  ======  ======  ========  ========  =======  =======  ========  ======
 
 The tbr_llr check took 159 minutes, most of it in the timing of its 294,178
-cells. The drop flag copies of ``tbr_list`` (commit 1bb3539) have been timed
-by ``make synth-engine`` and ``make place-engine`` only (search engine note,
-Timing). The 48 macros of tbr_qr are 26 for the reorder RAMs, 6 for the tag
+cells. The 48 macros of tbr_qr are 26 for the reorder RAMs, 6 for the tag
 delay lines, 2 for the sideband and 14 for the output buffer, and its CORDIC
 data path holds 80% of its cells.
 
@@ -185,57 +182,54 @@ counts as one register. A link without registers on either side, or without a
 timed path, fails the run. There is no link from tbr_egr to tbr_llr, because
 the LLR ready of tbr_egr is its reset alone.
 
-``make synth`` passes on the release RTL. The linked design holds 5,555,991
-cells, 688,385 flops and 104 macros, with the views counted per instance
-(tbr_srch 149,726 cells, tbr_irc 1,155,798 and tbr_qr 1,489,863). Its worst
-setup slack is +74.1 ps at WC, from the APB input ``i_penable`` into the
-reorder state of tbr_egr, and +396.0 ps at BC, from ``i_penable`` to
-``o_prdata``. Its worst hold figure, -6.4 ps at BC on ``o_m_tuser[22]``,
-comes before any clock tree or hold repair.
+``make synth`` passes on commit 85acef1. The linked design holds 5,619,439
+cells, 688,085 flops and 104 macros, with the views counted per instance.
+Its worst setup slack is +437.0 ps at WC and +979.4 ps at BC, both on the
+link from an engine's load ready into the expansion pool of tbr_disp. Inside
+the units linked with their real logic the worst setup slack at WC is
++437.0 ps for tbr_disp, +653.0 for tbr_egr, +723.9 for tbr_ing, +786.5 for
+tbr_cmd and +1,066.8 for tbr_llr. Its worst hold figure, -6.4 ps at BC on
+``o_m_tuser[22]``, comes before any clock tree or hold repair.
 
-The run took 41 minutes 5 seconds and 5,589 CPU seconds, pinned to four of
-the eight cores (``taskset -c 0-3``, ``SYN_JOBS=4``, ``SYN_CORES=4``), while
-a layout ran on the other four and builds at the lowest priority took what
-was left. For its first ten minutes those builds still had equal shares,
-because the kernel grouped the scheduling by session. The longest chain was
-tbr_qr, with 30 minutes of Yosys (1,335 CPU seconds, 3.4 GB), 4 minutes for
-its view and 7 minutes of linked timing.
-Yosys took 26 minutes on tbr_irc (2.6 GB), 12 on tbr_llr, 10 on tbr_rot, 9 on
-tbr_srch and up to 2 on each other unit. No process of the run went past
-9.6 GB.
+The run took 48 minutes (2,908 s) with ``SYN_JOBS=4`` and ``SYN_CORES=3``,
+unpinned, on a machine that ran two layouts and other builds at the same
+time, and its CPU time was not measured. The longest chain was tbr_qr, with
+33 minutes of Yosys (3.4 GB). Yosys took 26 minutes on tbr_irc (2.6 GB) and
+13 on tbr_llr. The release run took 41 minutes and 5,589 CPU seconds on four
+cores.
 
-Measured with ``make synth`` on commit 5a83d5d (port shares above, slack in ps, before
+Measured with ``make synth`` on commit 85acef1 (port shares above, slack in ps, before
 placement, hold reported only, ``u_srch`` for the sixteen ``g_engine.u_srch``):
 
 =================================  ================================  ========  ========  =======  =======
 Link                               Signals                           Setup WC  Setup BC  Hold WC  Hold BC
 =================================  ================================  ========  ========  =======  =======
-``u_cmd`` to ``u_ing``             Descriptor view, epochs, abort      1837.0    2289.2    110.7     54.9
-``u_ing`` to ``u_cmd``             Descriptor pop, framing counts      1928.0    2336.2    111.6     54.7
-``u_ing`` to ``u_irc``             Group and RE records                1198.9    2070.0     92.7     18.7
-``u_irc`` to ``u_ing``             Group and RE ready                  2008.4    2166.4    299.0    268.3
+``u_cmd`` to ``u_ing``             Descriptor view, abort              1868.9    2304.1    137.7     69.1
+``u_ing`` to ``u_cmd``             Descriptor pop, framing counts      1970.2    2357.6    112.1     54.9
+``u_ing`` to ``u_irc``             Group and RE records                1199.0    2071.2     92.7     18.7
+``u_irc`` to ``u_ing``             Group and RE ready                  2008.4    2166.4    298.7    268.2
 ``u_irc`` to ``u_cmd``             Pivot flags                         2563.9    2591.7    107.0     96.6
-``u_irc`` to ``u_qr``              Whitened group record               2345.5    2360.7    201.9    175.1
-``u_qr`` to ``u_irc``              Group ready                         2407.8    2495.6    185.8    155.4
-``u_irc`` to ``u_rot``             Whitened RE record                  2243.2    2373.6    217.7    169.4
+``u_irc`` to ``u_qr``              Whitened group record               2340.8    2397.6    207.7    180.9
+``u_qr`` to ``u_irc``              Group ready                         2407.9    2495.6    185.8    155.4
+``u_irc`` to ``u_rot``             Whitened RE record                  2243.2    2390.2    242.9    169.4
 ``u_rot`` to ``u_irc``             RE ready                            2246.1    2490.2    197.7     92.3
 ``u_qr`` to ``u_rot``              QR record                           2306.1    2462.9    128.8    107.8
-``u_rot`` to ``u_qr``              QR ready                            2273.6    2498.1    195.9     94.1
-``u_rot`` to ``u_disp``            Rotated RE record                   1637.3    2220.4    119.5     31.1
-``u_disp`` to ``u_rot``            Rotated RE ready                    2114.8    2424.0    259.2    127.4
-``u_cmd`` to ``u_disp``            Epochs                              1419.7    1900.9    149.1     75.9
-``u_disp`` to ``u_srch``           Search record, load valid           1872.5    2308.6    190.1     95.7
-``u_srch`` to ``u_disp``           Load ready                           484.0     889.3   1597.4   1526.1
-``u_cmd`` to ``u_srch``            Epochs                              1762.5    2066.0    225.9    111.6
-``u_srch`` to ``u_llr``            Results                             1726.0    2117.9    283.7    257.6
-``u_llr`` to ``u_srch``            Result ready                        1662.9    2202.4    172.1     81.7
-``u_cmd`` to ``u_llr``             Epochs                              2223.9    2478.9    263.1    131.5
-``u_disp`` to ``u_llr``            Erased RE bypass                    2052.9    2392.0    133.4     65.6
-``u_llr`` to ``u_disp``            Refund                              1503.1    2129.2    163.8     76.4
-``u_llr`` to ``u_egr``             LLR record                          1590.2    2233.6    110.1     26.9
-``u_cmd`` to ``u_egr``             Epochs, abort                       1280.4    2014.5    149.1     75.1
-``u_egr`` to ``u_cmd``             Abort done, counter events          1680.4    2207.2    177.2     84.5
-``u_egr`` to ``u_disp``            Slot free                           2139.6    2438.5    200.4     95.2
+``u_rot`` to ``u_qr``              QR ready                            2183.1    2467.6    195.9     94.1
+``u_rot`` to ``u_disp``            Rotated RE record                   1634.3    2209.9    119.5     31.1
+``u_disp`` to ``u_rot``            Rotated RE ready                    2113.0    2427.1    293.1    145.2
+``u_cmd`` to ``u_disp``            Abort, drop flags                   1984.3    2374.9    137.7     69.1
+``u_disp`` to ``u_srch``           Search record, load valid           1879.9    2314.7    190.0     95.6
+``u_srch`` to ``u_disp``           Load ready                           437.0     985.5   1233.2   1164.0
+``u_cmd`` to ``u_srch``            Abort                               2364.3    2545.5    197.8     98.6
+``u_srch`` to ``u_llr``            Results                             1710.6    2123.0    286.9    251.0
+``u_llr`` to ``u_srch``            Result ready                        1536.8    2147.9    197.4     92.6
+``u_cmd`` to ``u_llr``             Abort                               2293.6    2509.9    203.3    101.0
+``u_disp`` to ``u_llr``            Erased RE bypass                    1980.9    2362.1    133.5     65.7
+``u_llr`` to ``u_disp``            Refund                              1292.0    2037.6    150.9     74.9
+``u_llr`` to ``u_egr``             LLR record                          1681.4    2277.3    110.1     26.9
+``u_cmd`` to ``u_egr``             Abort                               1276.2    2009.8    131.9     67.0
+``u_egr`` to ``u_cmd``             Abort done, counter events          1758.2    2251.6    163.1     78.8
+``u_egr`` to ``u_disp``            Slot free                           2098.3    2419.8    234.6    111.5
 =================================  ================================  ========  ========  =======  =======
 
 The smallest link margin runs from the load ready of an engine into the
@@ -265,21 +259,21 @@ placement:
 ========  =======================  ==========================================  ======  ======
 Unit      Laid out as              Parameters                                  Copies  Cells
 ========  =======================  ==========================================  ======  ======
-tbr_cmd   whole                                                                        4,907
-tbr_egr   whole                                                                        7,274
-tbr_disp  whole                                                                        13,701
-tbr_ing   whole                                                                        28,293
+tbr_cmd   whole                                                                        4,998
+tbr_egr   whole                                                                        7,495
+tbr_disp  whole                                                                        13,849
+tbr_ing   whole                                                                        28,242
 tbr_llr   ``tbr_llr_leaf``                                                     8       4,195
           ``tbr_llr_bit``                                                      16      1,131
 tbr_rot   ``tbr_rot_row``                                                      2       30,811
 tbr_srch  ``tbr_srch_expand``                                                  4
-          ``tbr_list``                                                         4
-tbr_qr    ``tbr_qr_scale``                                                     1       36,027
+          ``tbr_list``                                                         4       42,690
+tbr_qr    ``tbr_qr_scale``                                                     1       36,073
           ``tbr_qr_pivot``         ``STEP=0``                                  2       23,925
           ``tbr_qr_cordic``        ``ROWS=6 LEVEL=3 ITER=1 IN_W=28 OUT_W=28``  114     3,567
-          ``tbr_qr_out``                                                       1       33,196
+          ``tbr_qr_out``                                                       1       33,193
 tbr_irc   ``tbr_irc_apply_row``    ``ROW=3``                                   8       34,006
-          ``tbr_irc_buffer``       ``WIDTH=868 DEPTH=32``                      2       7,704
+          ``tbr_irc_buffer``       ``WIDTH=865 DEPTH=32``                      2       7,679
           ``tbr_irc_lane_half``    ``PART=0``                                  12      23,867
           ``tbr_irc_scale_root``                                               4       9,922
           ``tbr_irc_scale_entry``                                              10      11,495
@@ -316,57 +310,61 @@ tbr_llr holds 15,651 cells (``make pnr-shell``).
 Measured with ``make pnr UNIT=<unit>`` (small build, unit ports on the
 shares above, parts on 40%, timed with the extracted parasitics read back,
 slack in ps). Each layout read the text of its modules as it stands in the
-commit of the last column, which is also their text now, except that tbr_cmd
-has since gained assertions, which synthesis does not read. The RTL of commit
+commit of the last column. Where that commit is older than 85acef1, the
+part's module text is unchanged since and the part uses none of the records
+that lost the job epoch (``job_t`` and the records that carry it, and
+``re_tag_t``), so its synthesized logic is the same. The RTL of commit
 5a83d5d differs from ead3267 only in the package function ``epoch_bit``,
-written as a shift in ead3267 with the same logic (Gate-level simulation):
+since removed, which no part used:
 
 =========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  =======  ======
 Unit or part               Cells   Flops   Macros  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Run time  Commit   Result
 =========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  =======  ======
-tbr_cmd                    6,853   949     0       452.7     587.3     74.3     29.3     0         0    28 min    5a83d5d  pass
-tbr_egr                    8,151   1,271   3       346.0     455.0     41.8     19.7     0         0    50 min    5a83d5d  pass
-tbr_disp                   14,627  2,211   3       292.0     424.8     47.9     24.0     0         0    69 min    ead3267  pass
-tbr_ing                    29,072  4,831   0       414.4     587.9     83.0     26.7     0         0    see text  ead3267  pass
+tbr_cmd                    6,262   884     0       409.3     586.5     71.6     30.7     0         0    22 min    85acef1  pass
+tbr_egr                    8,115   1,269   3       370.3     467.5     69.1     28.4     0         0    39 min    85acef1  pass
+tbr_disp                   14,577  2,190   3       298.3     455.6     62.9     25.9     0         0    45 min    85acef1  pass
+tbr_ing                    28,827  4,789   0       248.6     575.6     90.0     24.7     0         0    60 min    85acef1  pass
 ``tbr_srch_expand``        19,662  970     0       49.1      507.0     35.8     25.7     0         0    48 min    5a83d5d  pass
 ``tbr_llr_leaf``           4,453   556     0       388.9     1068.3    89.5     30.6     0         0    14 min    ead3267  pass
 ``tbr_llr_bit``            1,301   90      0       872.1     1282.1    78.4     33.8     0         0    6 min     5a83d5d  pass
-``tbr_qr_scale``           36,422  2,890   0       715.3     1492.4    32.5     23.6     0         0    136 min   ead3267  pass
+``tbr_qr_scale``           36,460  2,881   0       749.3     1509.9    32.0     22.8     0         0    49 min    85acef1  pass
 ``tbr_qr_pivot``           24,880  1,273   6       38.0      874.8     67.5     19.4     0         0    82 min    ead3267  pass
 ``tbr_qr_cordic``          4,804   339     0       675.3     1179.3    60.8     26.9     0         0    14 min    ead3267  pass
+``tbr_qr_out``             32,929  3,483   0       698.5     1194.4    34.5     20.8     0         0    41 min    85acef1  pass
+``tbr_rot_row``            30,567  1,312   0       338.7     1017.2    37.9     24.3     0         0    58 min    9a3674e  pass
+``tbr_irc_apply_row``      33,417  1,238   0       924.0     1271.8    80.7     26.5     0         0    52 min    9a3674e  pass
+``tbr_irc_buffer``         12,324  1,765   14      457.5     501.6     74.6     16.5     0         0    54 min    94b217c  pass
 ``tbr_irc_lane_half``      23,372  1,237   0       903.4     1256.3    87.2     31.2     0         0    58 min    ead3267  pass
-``tbr_irc_buffer``         12,697  1,771   14      382.3     451.4     73.5     26.2     0         0    74 min    ead3267  pass
 ``tbr_irc_scale_root``     9,696   601     0       957.7     1278.8    90.7     31.1     0         0    37 min    ead3267  pass
 ``tbr_irc_scale_entry``    11,493  757     0       45.8      883.5     83.3     32.0     0         0    27 min    5a83d5d  pass
 =========================  ======  ======  ======  ========  ========  =======  =======  ========  ===  ========  =======  ======
 
 Every route summary reports no unannotated driver that reaches a load. The
 drivers without a load (the clock tree's dummy loads and unused inputs) are
-counted apart. The cell counts are those after routing. The out-of-memory
-killer ended the detailed routing of tbr_ing twice, beside other layouts and
-builds, and the run was resumed from its routing guides each time. Its last
-detailed routing took 77 minutes, and the whole run about three hours.
-The detailed routing of ``tbr_qr_scale`` was held stopped for 26 minutes while
-tbr_ing finished, which its run time includes. Detailed routing peaked at
-11.0 GB on ``tbr_qr_scale``, 9.7 GB on tbr_ing and 8.6 GB on ``tbr_qr_pivot``.
+counted apart. The cell counts are those after routing. The run times leave
+out the time a run waited for memory before its detailed routing, and are
+those of a machine shared with other layouts and builds. Detailed routing
+peaked at 11.4 GB on ``tbr_qr_scale``, 10.9 GB on ``tbr_qr_out``, 10.5 GB
+on ``tbr_irc_apply_row``, 9.8 GB on ``tbr_rot_row`` and 9.7 GB on tbr_ing.
 
-These units and parts have not been laid out with the parasitics read back
-and have no valid layout verdict: ``tbr_list``, ``tbr_rot_row``,
-``tbr_qr_out`` and ``tbr_irc_apply_row``. The run of ``tbr_qr_out`` was
-ended in its detailed routing, unfinished. Their modules are unchanged since
-the release, whose runs timed every route without wires and at 2,713 ps and
-took 56 to 238 minutes each (``tbr_list`` 16.3 GB). Against those runs the
-parts laid out again lost 43 to 307 ps of setup slack at WC (``tbr_qr_scale``
-the most, which keeps 715 ps), and every hold slack above is 19 ps or more
-with the 30 ps repair margin.
+``tbr_list`` has not been laid out with the parasitics read back and has no
+valid layout verdict. Its detailed routing takes 16.3 GB, which here runs
+only with nothing else in detailed routing, and it was left out in favour of
+the units and parts that the removal of the abort epochs changed. Its release
+layout, timed without wires, at 2,713 ps and before the drop flag copies,
+passed.
+
+Every hold slack above is positive. The smallest, 16.5 ps at BC in
+``tbr_irc_buffer``, is the figure the hold repair margin is set against
+(Constraints).
 
 ``tbr_qr_out`` keeps its side value registered inside the part, because
 without that register it missed setup by 194.8 ps after global routing.
-``tbr_irc_buffer`` is laid out at 25% utilization (``PART_ARGS_tbr_irc_buffer``),
+``tbr_irc_buffer`` is laid out at 26% utilization (``PART_ARGS_tbr_irc_buffer``),
 because at 40% the short rows between its 14 macros left no site for a dummy
-clock load in CTS. ``tbr_list`` (42,814 cells after synthesis) is 7% past the
-layout guide. The run times are those of a machine shared with other layouts
-and builds, and only a guide.
+clock load in CTS, and at 22%, 24% and 25% detailed placement found no site
+for an input buffer or a clock buffer. ``tbr_list`` (42,690 cells after
+synthesis) is 7% past the layout guide.
 
 Shells
 ~~~~~~
@@ -385,30 +383,26 @@ variables as the views of the whole-design synthesis. One block stands for
 every instance of a part, so a unit whose parts differ by instance cannot be
 laid out this way (tbr_qr and tbr_irc, ``SHELL_MIXED_PARTS``).
 
-The shell of tbr_llr was laid out on the release RTL, when routes were timed
-without wires and at 2,713 ps, and has not been laid out again since tbr_llr
-gained its held-epoch output, so the figures below are no verdict on this RTL.
-Both blocks passed (``tbr_llr_leaf`` 4,454 cells, +567.2 and
-+1,118.4 ps of setup slack at WC and BC, +91.0 and +31.4 ps of hold, and
-``tbr_llr_bit`` 1,301 cells, +914.6, +1,283.6, +82.4 and +32.7 ps, each
-with every net routed and no DRC marker). The shell holds 15,651 cells and
-24 blocks. Global routing left no overflow. Detailed routing needs about
-18 GB here. A first run on two threads was stopped in its second pass to free
-memory for the gate-level runs, and a second was ended by the out-of-memory
-killer. The third resumed at detailed routing on six threads and passed:
+Measured with ``make pnr-shell UNIT=tbr_llr`` on commit 85acef1. Both blocks
+passed (``tbr_llr_leaf`` 4,425 cells, +431.9 and +1,084.4 ps of setup slack
+at WC and BC, +88.6 and +28.8 ps of hold, and ``tbr_llr_bit`` 1,301 cells,
++869.1, +1,282.7, +81.4 and +33.9 ps, each with every net routed and no DRC
+marker). The shell holds 24 blocks:
 
 ==========================  ======  =====  ========  ========  =======  =======  ========  ===  ======
 Layout                      Cells   Flops  Setup WC  Setup BC  Hold WC  Hold BC  Unrouted  DRC  Result
 ==========================  ======  =====  ========  ========  =======  =======  ========  ===  ======
-tbr_llr shell with blocks   74,398  7,392  1112.7    1384.1    68.0     6.9      0         0    pass
+tbr_llr shell with blocks   75,020  7,363  450.8     639.5     90.6     25.8     0         0    pass
 ==========================  ======  =====  ========  ========  =======  =======  ========  ===  ======
 
 The counts include the 24 blocks. The worst setup path at WC runs from the
-result input into the refund register, and the worst path between a shell
-register and a block has +1,304.3 ps (into the QAM input of a leaf). Its
-detailed routing took 28 minutes and 19.9 GB. The shell layouts of tbr_rot
-and tbr_srch have not been run, and the tbr_list block of tbr_srch alone
-takes 16.3 GB to route.
+count of the output FIFO to ``o_bypass_ready``, and the worst path between a
+shell register and a block ends at the QAM input of a leaf. Detailed routing
+took 55 minutes on three threads and peaked at 19.1 GB, so it ran with no
+other detailed routing beside it, and the whole run took about 100 minutes.
+The shell layouts of tbr_rot and tbr_srch have not been run. Each lays out
+its parts again as blocks (``tbr_rot_row``, and ``tbr_list``, whose detailed
+routing takes 16.3 GB), which did not fit beside the runs above.
 
 Assembled timing
 ~~~~~~~~~~~~~~~~
@@ -416,15 +410,15 @@ Assembled timing
 Each unit meets its own port budgets, and ``make pnr-link`` times the paths
 that cross several units with the delays of their layouts. It links the small
 build's top, synthesized flat with every unit as a black box, with a timing
-model per corner of each unit on the abort and epoch paths, and times it as
-``make synth-link`` times the large build. Units that are not on these paths
-(tbr_irc, tbr_qr and tbr_llr) are removed from the linked netlist.
+model per corner of each unit on the abort and drop-flag paths, and times it
+as ``make synth-link`` times the large build. Units that are not on these
+paths (tbr_irc and tbr_qr) are removed from the linked netlist.
 
 ``make pnr-view UNIT=<unit>`` makes the models. For a unit laid out whole
 (tbr_cmd, tbr_egr, tbr_ing and tbr_disp, ``LINK_ROUTED``) it judges the route
 again as ``make pnr`` does, with the extracted parasitics read back, and
 writes the models from that timing with the unit's own propagated clock. The
-engine and tbr_rot (``LINK_SYNTH``) are laid out by parts and have no routed
+engine, tbr_rot and tbr_llr (``LINK_SYNTH``) are laid out by parts and have no routed
 view of the whole unit, so their models come from the synthesized small-build
 netlist, without wires and with an ideal clock. The engine's side of each path
 is therefore timed before placement, and only its parts are timed after
@@ -439,28 +433,30 @@ is the load ready that returns as load valid through tbr_disp. The top's
 wires are not placed and count as zero, and hold is reported but not judged,
 because the top has no clock tree of its own.
 
-Measured with ``make pnr-link PNR_HOME=<folder>`` on commit 264e1aa, with the
-routes of the layout table above for tbr_cmd, tbr_egr, tbr_ing and tbr_disp
-and the synthesis of this commit for the engine and tbr_rot (slack in ps):
+Measured with ``make pnr-link`` on commit 85acef1, with the routes of the
+layout table above for tbr_cmd, tbr_egr, tbr_ing and tbr_disp and the
+synthesis of this commit for the engine, tbr_rot and tbr_llr (slack in ps):
 
 ===========================  ========  ========  =======  =======
 Link                         Setup WC  Setup BC  Hold WC  Hold BC
 ===========================  ========  ========  =======  =======
-tbr_cmd to tbr_egr           1162.2    1802.7    260.2    312.6
-tbr_cmd to tbr_ing           1654.9    2021.9    261.4    312.9
-tbr_cmd to tbr_cmd           1683.3    1943.1    363.1    385.2
-tbr_cmd to tbr_disp          1426.4    1816.5    272.1    321.5
-tbr_cmd to engine            1751.7    1888.6    327.9    261.2
-tbr_cmd to tbr_rot           2048.6    2160.6    539.9    492.3
-tbr_disp to engine           2065.5    2178.6    248.6    227.6
-engine to tbr_disp           680.6     1050.1    1272.5   1229.5
-engine to engine             1005.9    1122.2    1352.4   1310.7
-tbr_rot to tbr_disp          1827.4    2014.8    349.5    314.8
+tbr_cmd to tbr_egr           1215.0    1848.5    280.2    328.6
+tbr_cmd to tbr_ing           1371.7    1869.5    308.9    343.4
+tbr_cmd to tbr_cmd           1872.8    2092.8    426.5    457.1
+tbr_cmd to tbr_disp          2177.7    2301.2    267.6    322.2
+tbr_cmd to engine            2349.8    2436.9    278.1    241.9
+tbr_cmd to tbr_llr           2276.3    2410.4    312.9    257.9
+tbr_cmd to tbr_rot           2189.9    2297.6    415.1    367.4
+tbr_disp to engine           2186.1    2309.3    230.1    209.5
+engine to tbr_disp           840.7     1133.8    1165.7   1163.7
+engine to engine             1119.7    1244.8    1162.5   1126.5
+tbr_rot to tbr_disp          1948.1    2068.7    309.5    321.3
 ===========================  ========  ========  =======  =======
 
-Every link and every unit passes, and the linked top has +436.1 and +677.8
-ps of setup slack. The small engine keeps 259.4 ps within its own share at
-``o_load_ready``.
+Every link and every unit passes. The linked top has +273.3 ps of setup
+slack at WC, from the input stream's ``i_s_tuser`` into tbr_ing, and +602.6
+ps at BC, from ``i_psel`` to ``o_prdata``. The smallest link margin is
++840.7 ps at WC, from the engine's load ready into tbr_disp.
 
 Gate-level simulation
 ---------------------
@@ -490,40 +486,35 @@ place, a net that the testbench reads for a figure that no check uses
 (``result_wait``) reads zero.
 
 Measured with ``make gate-check``, with and without ``+no_reset``, and
-``make gate-smoke`` with ``GATE_TEST="smoke abort"`` (``JOBS=2``, cells
-without macros, top level giving the cycles of each test, times only a
-guide):
+``make gate-smoke`` with ``GATE_TEST="smoke abort abort_repeat"``
+(``JOBS=2``, cells without macros, top level giving the cycles of each test,
+times only a guide). ``abort_repeat`` aborts eight times back to back while
+the aborted job is still in the block:
 
-========  ========  ===========  ================  ==================  =========
-Unit      Cells     Reset check  ``+no_reset``     Top level           Run, min
-========  ========  ===========  ================  ==================  =========
-tbr_cmd   5,539     pass         fail, all cycles  pass, 736, 1,157    2.3
-tbr_ing   28,273    pass         fail, all cycles  pass, 736, 1,157    3.4
-tbr_rot             pass         fail, all cycles  pass, 736           18.2
-tbr_disp  13,766    pass         fail, all cycles  pass, 736, 1,157    2.9
-tbr_srch  94,760    pass         fail, all cycles  pass, 736, 1,157    18
-tbr_llr   66,717    pass         fail, all cycles  pass, 736, 1,157    4.5
-tbr_egr   7,334     pass         fail, all cycles  pass, 736, 1,157    2.9
+========  ========  ===========  ================  =======================  =========
+Unit      Cells     Reset check  ``+no_reset``     Top level                Run, min
+========  ========  ===========  ================  =======================  =========
+tbr_cmd   4,998     pass         fail, all cycles  pass, 736, 1,157, 781    3.2
+tbr_ing   28,242    pass         fail, all cycles  pass, 736, 1,157, 781    3.7
+tbr_rot             pass         fail, all cycles  pass, 736                18.2
+tbr_disp  13,849    pass         fail, all cycles  pass, 736, 1,157, 781    2.8
+tbr_srch  90,550    pass         fail, all cycles  pass, 736, 1,157, 781    9.8
+tbr_llr   66,179    pass         fail, all cycles  pass, 736, 1,157, 781    5.6
+tbr_egr   7,495     pass         fail, all cycles  pass, 736, 1,157, 781    2.3
 tbr_irc   by parts
 tbr_qr    by parts
-========  ========  ===========  ================  ==================  =========
+========  ========  ===========  ================  =======================  =========
 
-The rows of tbr_cmd, tbr_ing, tbr_disp, tbr_llr and tbr_egr are of the RTL
-at commit 7b76ece, which holds an ``ABORT`` write while its target epoch is
-in use. Their run time is that of ``make gate-smoke``, with its testbench
-build and both tests. The tbr_srch row is of commit 264e1aa, whose stop
-decision lets the first child's leaf test enter the load ready last and whose
-``tbr_list`` copies its drop flag, and its time includes the synthesis of the
-netlist and both reset checks. The tbr_rot row is of the release RTL, whose
-tbr_rot is unchanged. It ran ``smoke`` only, its time is that of the
-testbench build alone, and its cells were not counted. ``smoke`` takes 736
-cycles, as on the RTL. tbr_disp and tbr_egr add 3 macros each. The engine's
-testbench build took 4.6 GB.
-
-The package function ``epoch_bit`` sets a carrier's row with a shift, because
-Icarus Verilog 13 rejects two variable indices. The reset checks compiled the
-package in that form, and the netlists were synthesized from the form of
-7b76ece, which indexes both dimensions and has the same logic.
+The rows of tbr_cmd, tbr_ing, tbr_disp, tbr_srch, tbr_llr and tbr_egr are of
+the RTL of commit 85acef1, the reset checks run on that commit and the
+top-level runs on caaa56c, which changes only the testbench. Their run time is
+that of ``make gate-smoke``, with its testbench build and the three tests.
+The tbr_rot row is of the release RTL. The tbr_rot module text is unchanged
+since, but the job sideband it carries has lost the 3-bit abort epoch, so
+its netlist now differs by those bits and has not been simulated again. It
+ran ``smoke`` only, its time is that of the testbench build
+alone, and its cells were not counted. ``smoke`` takes 736 cycles, as on the
+RTL. tbr_disp and tbr_egr add 3 macros each.
 
 tbr_irc and tbr_qr are too large to simulate whole here (Icarus takes about
 13 KB per cell, and we allow it 4 GB), so they run as the netlists in
@@ -570,7 +561,9 @@ bits against 212 on the RE path. The ``tbr_irc`` and ``tbr_irc_apply`` rows
 are of the RTL at commit 7b76ece, where a clamped whitened sample marks the
 RE saturated. The other rows are of the release RTL, whose modules in these
 netlists are unchanged, or of an earlier text with the same logic for
-``tbr_qr_scale`` and ``tbr_qr_pivot``. The top-level testbench reads the
+``tbr_qr_scale`` and ``tbr_qr_pivot``. The netlists that carry the job
+sideband (``tbr_irc``, ``tbr_irc_factor``, ``tbr_qr`` and ``tbr_qr_scale``)
+have since lost its 3-bit abort epoch and were not simulated again. The top-level testbench reads the
 pivot flag from the top level's net, because a small-build netlist of tbr_irc
 declares its ``o_pivot_flag`` as a single bit.
 ``irc_interferer`` compares 96 output beats against 4 for ``smoke``, and
@@ -588,20 +581,16 @@ from the first edge with or without reset.
 Not run
 -------
 
-- ``make synth`` on a machine that runs nothing else. Its wall time was taken
-  on four cores pinned to it, beside a layout and builds of lower priority.
+- ``make synth`` on a machine that runs nothing else, and its CPU time.
 - ``make pnr`` without ``UNIT``, and ``make pnr-parts``, as one target. Each
   unit and part was laid out with its own ``make pnr UNIT=<unit>``.
-- ``make pnr UNIT=<unit>`` with the extracted parasitics read back on
-  ``tbr_list``, ``tbr_rot_row``, ``tbr_qr_out`` and ``tbr_irc_apply_row``
+- ``make pnr UNIT=tbr_list`` with the extracted parasitics read back
   (Layout).
-- ``make pnr-shell`` on this RTL. The tbr_llr shell ran on the release RTL
-  only, and the shells of tbr_rot and tbr_srch have never run.
+- ``make pnr-shell`` on tbr_rot and tbr_srch.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as
   whole netlists.
 - Gate-level runs of steps 1 and 2 of the tbr_irc factor and its other five
   lanes, of its RE multiplier (``u_re_apply``), of the last step of tbr_qr and
   of its other 113 CORDIC stages. These stay at RTL level in all runs.
-- Gate-level runs at 7b76ece of tbr_rot, of the tbr_qr netlists and of the
-  tbr_irc factor netlists, whose modules are unchanged since the release, and
-  ``abort`` on tbr_rot and on any netlist of tbr_irc or tbr_qr.
+- Gate-level runs of tbr_rot and of the tbr_irc and tbr_qr netlists on this
+  RTL, and ``abort`` on any of them.

@@ -496,9 +496,10 @@ Reset
 There is one clock domain, so a reset always resets the whole block. From
 the first rising clock edge with ``i_rst_n`` low until ``i_rst_n`` rises,
 ``o_s_tready``, ``o_pready``, ``o_m_tvalid`` and ``o_irq`` are low, and no
-transfer is accepted on any port. Reset clears every register
-to the value given in the register map, empties both descriptor queues and
-discards every job, RE and output beat in flight. No abort beat is sent for an output packet cut by reset.
+transfer is accepted on any port. Reset clears every register to the value
+given in the register map, empties both descriptor queues and discards every
+job, RE and output beat in flight. No abort beat is sent for an output packet
+cut by reset.
 
 The block accepts traffic in the first cycle after ``i_rst_n`` rises. An APB
 access that starts in that cycle completes normally, and ``o_s_tready`` is

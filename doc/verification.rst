@@ -755,29 +755,29 @@ of the CPU times. Because the stages overlap, their wall times add up to
 more than the whole. The CPU sum divided by the core count is a lower bound
 on the wall time of a machine with fewer cores.
 
-At release 1.0, ``.ci/run`` on a clean clone pinned to two cores
-(``taskset -c 0,1``, ``JOBS=2``) took 2,359 s (39.3 minutes) and 4,668 CPU
-seconds. It has not been timed on two cores since. On commit 264e1aa it ran
-on four cores (``taskset -c 4-7``, ``JOBS=3``) beside two layouts, a linked
-timing and gate-level runs on the other cores, and took 2,424 s (40.4
-minutes) and 9,100 CPU seconds, with 123 passed, 0 failed and the 5 known
-issues failing as listed:
+``.ci/run`` on a clean clone of commit 0d718d0, pinned to two cores
+(``taskset -c 0,1``, so ``JOBS=2``) with an empty ``HOME`` and nothing else
+running on the machine, took 2,143 s (35.7 minutes) and 4,283 CPU seconds,
+with 124 passed, 0 failed and the 5 known issues failing as listed. Release
+1.0 took 2,359 s (39.3 minutes) and 4,668 CPU seconds the same way. The aim
+is half an hour and the limit 120 minutes:
 
 ============================================  ==========  ========
 Stage                                         CPU (s)     Wall (s)
 ============================================  ==========  ========
-``make lint``                                 57          164
-``make elab``                                 230         567
-``make formal``                               2,099       2,424
-``make tb-small``                             397         741
-``make tb-large``                             731         947
-``make test`` (unit benches and top level)    3,010       1,428
-``make coverage`` (unit benches included)     19          20
-``make mutants``                              2,557       1,844
+``make lint``                                 38          182
+``make elab``                                 108         460
+``make formal``                               1,218       2,142
+``make tb-small``                             292         779
+``make tb-large``                             576         1,022
+``make test`` (unit benches and top level)    739         1,097
+``make coverage`` (unit benches included)     8           12
+``make mutants``                              1,299       1,951
 ============================================  ==========  ========
 
-The stages overlap, so their wall times add up to more than the whole. The
-CPU sum divided by two cores gives about 76 minutes, a lower bound for a
-two-core run, against the aim of half an hour and the limit of 120 minutes.
-The longest single proof (``list_stages_large``) took 1,871 s of wall time
-here, beside the other stages.
+The top-level testbench is compiled at ``-O1`` except the file that holds its
+initial process (``TB_OPT`` in the Makefile), which makes the top-level tests
+about ten times faster than at ``-O0`` for a third more compile time of the
+large build. ``make formal`` sets the wall time. Its longest proof,
+``list_stages_large``, took 1,603 s of wall time and 375 s of CPU beside the
+other stages.

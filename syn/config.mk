@@ -37,6 +37,6 @@ export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP ?= 1
 
 # Hold is repaired on estimated parasitics and signed off on extracted ones,
-# so the repair keeps 30 ps in hand. On fourteen extracted routes the smallest
-# hold slack is 19.4 ps, 10.6 ps below the repair's target.
+# so the repair keeps 30 ps in hand. On the extracted routes the smallest hold
+# slack is 16.5 ps, 13.5 ps below the repair's target.
 export HOLD_SLACK_MARGIN ?= 30

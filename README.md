@@ -101,8 +101,9 @@ the mutant builds and repeated runs cheap.
 ## Results
 
 Release 1.0 is commit 6c7f503. Since then two faults of its RTL have been
-mended (an RE of an aborted job could leave after eight aborts, and a
-whitened sample that clipped left its RE unsaturated), the timing period is
+mended (an RE of an aborted job could leave after eight aborts, now made
+stale at the abort itself with no wait on the APB port, and a whitened
+sample that clipped left its RE unsaturated), the timing period is
 2,712 ps, layouts are timed with their extracted parasitics, and unit port
 budgets add up to one period (`doc/design_review.rst`, Faults found in the
 released design). Rows marked "release" were measured on release 1.0 and
@@ -137,29 +138,28 @@ of this RTL is not complete, as the known issues say.
 | tbr_qr latency and rate (release) | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
 | tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 77 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
 | tbr_qr size and slack, slow and fast corners, shares of this RTL | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,068 and +1,216 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
-| Engine worst slack before placement, slow corner, 2,712 ps | 0 ps or more | +0.68 ns, no failing endpoint, on commit 1bb3539 | `make synth-engine` |
-| Engine worst slack after placement, slow corner, 2,712 ps | 0 ps or more | +0.004 ns, no failing endpoint, on commit 1bb3539 | `make place-engine` |
-| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 14 of 18 run on this RTL, all pass. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +19.4 ps (`tbr_qr_pivot`, BC). `tbr_list`, `tbr_rot_row`, `tbr_qr_out` (ended unfinished in detailed routing), `tbr_irc_apply_row` and the shells have not been laid out again (see the known issues) | `make pnr UNIT=<unit>`, each on its own |
-| Abort and drop-flag paths across units, small build, with routed models of tbr_cmd, tbr_egr, tbr_ing and tbr_disp and synthesized ones of the engines and tbr_rot | 0 ps or more on every link, each unit within its own shares | every link and unit passes at both corners on commit 264e1aa, smallest +681 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,162 ps | `make pnr-link` |
-| Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke` and `abort` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_llr, tbr_egr and the netlists `tbr_irc` and `tbr_irc_apply` of commit 7b76ece and tbr_srch of commit 264e1aa pass, and each fails without reset. tbr_rot and the other ten netlists of tbr_irc and tbr_qr, whose modules are unchanged, passed on the release RTL (release) | `make gate-check`, `make gate-smoke` |
-| Linked large build, worst setup slack at the slow and fast corners, every link timed, shares of this RTL | 0 ps or more | +484 and +889 ps on commit 5a83d5d, the smallest link (engine load ready into the tbr_disp pool) | `make synth` |
-| Wall time of the whole-design synthesis and linked timing | well under two hours | 68 minutes on four cores (`taskset -c 0-3`) beside `.ci/run` and two layouts on the other four, 10,485 CPU seconds (release: 41 minutes, 5,589 CPU seconds) | `make synth` |
-| Proofs | | 31 pass, in `.ci/run` on commit 264e1aa: 21 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
-| Line and branch coverage, cover points | 90%, every point | 98.7% lines (3,235 of 3,278), 97.0% branches (901 of 929), 69 of 69 points, in `.ci/run` on commit 264e1aa | `make coverage` |
-| Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive, in `.ci/run` on commit 264e1aa | `make mutants` |
-| `.ci/run` on a clean clone of commit 264e1aa, 4 cores (`taskset -c 4-7`, `JOBS=3`) beside two layouts, a linked timing and gate-level runs | 120 minutes, aim 30 on 2 cores | 40.4 minutes and 9,100 CPU seconds, 123 passed, 0 failed, the 5 known issues failing as listed. Not timed on 2 cores since release 1.0 (39.3 minutes). Later commits change documents and comments only | `.ci/run` |
+| Engine worst slack before placement, slow corner, 2,712 ps | 0 ps or more | +0.78 ns, no failing endpoint, on commit fd4aadb | `make synth-engine` |
+| Engine worst slack after placement, slow corner, 2,712 ps | 0 ps or more | +0.0005 ns, no failing endpoint, on commit fd4aadb | `make place-engine` |
+| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 17 of 18 run on this RTL, all pass, and the tbr_llr shell with its blocks passes. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +16.5 ps (`tbr_irc_buffer`, BC). `tbr_list` and the shells of tbr_rot and tbr_srch have not been laid out on this RTL (see the known issues) | `make pnr UNIT=<unit>`, each on its own, and `make pnr-shell UNIT=tbr_llr` |
+| Abort and drop-flag paths across units, small build, with routed models of tbr_cmd, tbr_egr, tbr_ing and tbr_disp and synthesized ones of the engines, tbr_rot and tbr_llr | 0 ps or more on every link, each unit within its own shares | every link and unit passes at both corners on commit 85acef1, smallest +841 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,215 ps | `make pnr-link` |
+| Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke`, `abort` and `abort_repeat` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_srch, tbr_llr and tbr_egr of commit 85acef1 pass, and each fails without reset. tbr_rot and the netlists of tbr_irc and tbr_qr passed on earlier RTL (7b76ece and release), and those that carry the job sideband have not run since it lost its abort epoch | `make gate-check`, `make gate-smoke` |
+| Linked large build, worst setup slack at the slow and fast corners, every link timed, shares of this RTL | 0 ps or more | +437 and +979 ps on commit 85acef1, the smallest link (engine load ready into the tbr_disp pool) | `make synth` |
+| Wall time of the whole-design synthesis and linked timing | well under two hours | 48 minutes, unpinned beside two layouts and other builds, CPU not measured (release: 41 minutes, 5,589 CPU seconds on four cores) | `make synth` |
+| Proofs | | 31 pass, in `.ci/run` on commit 0d718d0: 21 unbounded by induction, 3 list merge proofs from any sorted state (run as BMC of one pass, argued unbounded in `doc/verification.rst`), 5 bounded (engine at depths 20 and 16, tbr_disp with tbr_egr 16 and 12, tbr_ing 40), 2 covers | `make formal` |
+| Line and branch coverage, cover points | 90%, every point | 98.7% lines (3,210 of 3,253), 96.9% branches (885 of 913), 71 of 71 points, in `.ci/run` on commit 0d718d0 | `make coverage` |
+| Mutants (deliberate test bugs, each applied to a copy) | every one killed or proved equivalent, at most 2 waived | 23 killed, 5 proved equivalent, 2 waived (M01, M11), none survive, in `.ci/run` on commit 0d718d0 | `make mutants` |
+| `.ci/run` on a clean clone of commit 0d718d0, 2 cores (`taskset -c 0,1`, `JOBS=2`), empty `HOME`, nothing else running | 120 minutes, aim 30 on 2 cores | 35.7 minutes and 4,283 CPU seconds, 124 passed, 0 failed, the 5 known issues failing as listed (release 1.0: 39.3 minutes and 4,668 CPU seconds). Later commits change documents and comments only | `.ci/run` |
 
 `doc/implementation.rst` gives the synthesis, layout and gate-level results
 per unit and part, and `doc/verification.rst` the CI time per stage.
 
 ## Known issues
 
-- tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, with 4 ps to spare on a path through the leaf column insertion of stage 1), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, before placement (worst register-to-register slack of each unit at the slow corner in `doc/implementation.rst`, Synthesis). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
+- tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, where timing repair stops with 0.5 ps to spare), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, before placement (worst register-to-register slack of each unit at the slow corner in `doc/implementation.rst`, Synthesis). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
 - tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run).
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
-- The layouts of this RTL are not complete. With the extracted parasitics read back and the new port shares, tbr_cmd, tbr_egr, tbr_disp, tbr_ing and ten parts pass (`doc/implementation.rst`, Layout). `tbr_list`, `tbr_rot_row`, `tbr_qr_out` (ended unfinished in detailed routing), `tbr_irc_apply_row` and the shells of tbr_llr and tbr_rot have not been laid out again. Their modules are unchanged since the release, whose runs of them were timed without wires and at 2,713 ps, so they have no verdict that counts. Those runs took 56 to 238 minutes each, and `tbr_list` and the tbr_llr shell need 16 to 20 GB, so on this machine they run one or two at a time.
-- The linked timing of `make synth` is of commit 5a83d5d. The engine has changed since in two ways that keep every port the same in every cycle (proved by Yosys equivalence): its stop decision lets the first child's leaf test enter the load ready last, and `tbr_list` keeps a copy of its drop flag for every two list entries. The engine's own check (`make synth-unit`, commit abf5b9f, +322 ps) and `make synth-engine` and `make place-engine` (commit 1bb3539) have timed these changes, the linked large build has not.
-- `make pnr-link` times the engine and tbr_rot with models of their synthesis, because they are not laid out whole.
+- The layouts of this RTL are not complete. With the extracted parasitics read back and the port shares, every unit and part passes except `tbr_list`, which has not been laid out on this RTL: its detailed routing takes 16.3 GB and runs here only with no other detailed routing beside it, and it was left out in favour of the units and parts that the abort change altered. Its release layout, timed without wires, at 2,713 ps and before the drop flag copies, is no verdict on this RTL. The shells of tbr_rot and tbr_srch have never been laid out.
+- `make pnr-link` times the engine, tbr_rot and tbr_llr with models of their synthesis, because they are not laid out whole.
 - The parts of split units keep 40% of the period on every port, so their port budgets do not add up. The paths between the parts of a unit are timed only by `make synth`, before placement. The port shares also assume that the reset reaches the block from a synchronizer flop on the block's clock and crosses the top's buffer tree in at most 407 ps, which no run checks.
 - The proofs of the RE record counts and drop flags in tbr_cmd (`tbr_cmd_flight`) assume that the path from the RE buffer to tbr_disp holds at most 353 records of one carrier and keeps each carrier's order. Only simulation checks these, the bound by an RTL assertion.
 - The whitening review found four cases that the RTL and the model still show, each a failing directed test in the known-issues list: the whitened error exceeds the whitening note's bound on a near-singular covariance at g = 1 (`test-irc-w2`, 164 LSB against 136), the pivot floor is compared with scaled-down pivots and can flag a positive pivot (`test-irc-w4`), the pivot cause can set after a finished abort of its carrier (`irc_abort_pivot`), and the bench's check of q is narrower than the bound (`test-irc-w6`). In every case the RTL matches the model bit for bit, and none is a data corruption or a hang: they concern the precision bound and the pivot cause. `doc/design_review.rst` gives the cases and the proposed fixes.
@@ -171,8 +171,8 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - The engine proofs are bounded (depth 20 in the small build and 16 in the large, caps up to 6, with the expansion datapath abstracted), and so are the proof of tbr_disp with tbr_egr (depths 16 and 12) and the tbr_ing proof (depth 40, num_re of 1, one carrier). A depth of N checks N - 1 cycles. The large build's leaf merge is proved stage by stage, and the step from the stage properties to the whole merge is argued in `doc/verification.rst`, not checked by a tool.
 - The assertions inside the RTL modules sit under `ifndef SYNTHESIS`, which the formal front end defines, so they are checked in Verilator only and never enter a proof (those of `tbr_list`, the drop flag copies among them, included).
 - The SVA copies of the proofs run in Verilator in the small build only, so the large build's properties (the two-carrier abort cases of tbr_disp with tbr_egr among them) are checked by the proofs alone.
-- The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 3 CPU minutes each against a one-minute guide, mostly in Verilator compilation.
-- `.ci/run` took 39.3 minutes on 2 cores at release, against the aim of half an hour, and has not been timed on 2 cores since. This RTL's run took 40.4 minutes and 9,100 CPU seconds on 4 cores beside layouts, which bounds a 2-core run from below at about 76 minutes, within the 120-minute limit but well past the aim.
+- The unit benches `test-qr`, `test-srch` and `test-llr` take 1 to 5 CPU minutes each against a one-minute guide, mostly in Verilator compilation (`test-qr` 291 s in the two-core CI run).
+- `.ci/run` takes 35.7 minutes on 2 cores (4,283 CPU seconds), within the 120-minute limit but past the aim of half an hour. `make formal` sets the length: its longest proof (`list_stages_large`) runs 27 minutes beside the other stages.
 
 py3gpp 0.6.0 has no 1024-QAM and its soft demodulator covers only QPSK and
 16-QAM, so the single-layer LLR check uses py3gpp's constellation points with

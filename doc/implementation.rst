@@ -562,10 +562,11 @@ are of the RTL at commit 7b76ece, where a clamped whitened sample marks the
 RE saturated. The other rows are of the release RTL, whose modules in these
 netlists are unchanged, or of an earlier text with the same logic for
 ``tbr_qr_scale`` and ``tbr_qr_pivot``. The netlists that carry the job
-sideband (``tbr_irc``, ``tbr_irc_factor``, ``tbr_qr`` and ``tbr_qr_scale``)
-have since lost its 3-bit abort epoch and were not simulated again. The top-level testbench reads the
-pivot flag from the top level's net, because a small-build netlist of tbr_irc
-declares its ``o_pivot_flag`` as a single bit.
+sideband (``tbr_irc``, ``tbr_irc_factor``, ``tbr_qr``, ``tbr_qr_scale`` and
+``tbr_qr_out``) have since lost its 3-bit abort epoch and were not simulated
+again. The top-level testbench reads the pivot flag from the top level's net,
+because a small-build netlist of tbr_irc declares its ``o_pivot_flag`` as a
+single bit.
 ``irc_interferer`` compares 96 output beats against 4 for ``smoke``, and
 covers the group multiplier, the column issue and the whitened values. A
 tbr_irc testbench build took 5 to 31 minutes and up to 6.2 GB (``tbr_irc_scale``),

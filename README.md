@@ -156,7 +156,8 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 ## Known issues
 
 - tbr_srch, tbr_rot, tbr_qr and tbr_irc are laid out by their parts, and the logic in each unit's own modules is not routed: the four-stage expansion loop and thread control of tbr_srch (placed as a whole engine, where timing repair stops with 0.5 ps to spare), the issue logic, group store, wait buffer and rounding of tbr_rot, the renormalization and side values of `tbr_qr_step` and the CORDIC stages and pivots other than the laid-out ones in tbr_qr, and the glue of tbr_irc's factor and whitening modules with the rows, buffer and lane halves other than the laid-out ones. These paths are timed by `make synth`, before placement (worst register-to-register slack of each unit at the slow corner in `doc/implementation.rst`, Synthesis). `make pnr-shell`, which lays out a unit's shell with its parts as hard blocks and passes on tbr_llr, has not run on tbr_rot or tbr_srch, whose tbr_list block takes 16 GB to route, and it cannot run on tbr_qr and tbr_irc, whose parts differ by instance.
-- tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run).
+- tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run). tbr_rot and the tbr_irc and tbr_qr netlists were last simulated at gate level before the job sideband lost its 3-bit abort epoch.
+- The flow proof of tbr_disp with tbr_egr reaches a stale RE in tbr_disp's bypass register only in the small build: at the large build's depth of 12 a fault on that flag (mutant M08) passes, and the small build's proof and the SVA copies catch it.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
 - The layouts of this RTL are not complete. With the extracted parasitics read back and the port shares, every unit and part passes except `tbr_list`, which has not been laid out on this RTL: its detailed routing takes 16.3 GB and runs here only with no other detailed routing beside it, and it was left out in favour of the units and parts that the abort change altered. Its release layout, timed without wires, at 2,713 ps and before the drop flag copies, is no verdict on this RTL. The shells of tbr_rot and tbr_srch have never been laid out.
 - `make pnr-link` times the engine, tbr_rot and tbr_llr with models of their synthesis, because they are not laid out whole.

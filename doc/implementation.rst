@@ -104,7 +104,7 @@ The exceptions are these:
 - Hold is repaired with a margin of 30 ps (``HOLD_SLACK_MARGIN``), because the
   repair sees estimated parasitics and sign-off sees extracted ones. On the
   layouts timed with their extracted parasitics (Layout) the smallest hold
-  slack is 16.5 ps, at BC in ``tbr_irc_buffer``, which is 13.5 ps below the
+  slack is 14.2 ps, at BC in ``tbr_list``, which is 15.8 ps below the
   repair's target. Every layout keeps a positive hold slack with this margin,
   so it stays at 30 ps.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script
@@ -325,6 +325,7 @@ tbr_egr                    8,115   1,269   3       370.3     467.5     69.1     
 tbr_disp                   14,577  2,190   3       298.3     455.6     62.9     25.9     0         0    45 min    85acef1  pass
 tbr_ing                    28,827  4,789   0       248.6     575.6     90.0     24.7     0         0    60 min    85acef1  pass
 ``tbr_srch_expand``        19,662  970     0       49.1      507.0     35.8     25.7     0         0    48 min    5a83d5d  pass
+``tbr_list``               41,927  10,557  0       439.5     496.2     31.6     14.2     0         0    87 min    9a3674e  pass
 ``tbr_llr_leaf``           4,453   556     0       388.9     1068.3    89.5     30.6     0         0    14 min    ead3267  pass
 ``tbr_llr_bit``            1,301   90      0       872.1     1282.1    78.4     33.8     0         0    6 min     5a83d5d  pass
 ``tbr_qr_scale``           36,460  2,881   0       749.3     1509.9    32.0     22.8     0         0    49 min    85acef1  pass
@@ -347,15 +348,11 @@ those of a machine shared with other layouts and builds. Detailed routing
 peaked at 11.4 GB on ``tbr_qr_scale``, 10.9 GB on ``tbr_qr_out``, 10.5 GB
 on ``tbr_irc_apply_row``, 9.8 GB on ``tbr_rot_row`` and 9.7 GB on tbr_ing.
 
-``tbr_list`` has not been laid out with the parasitics read back and has no
-valid layout verdict. Its detailed routing takes 16.3 GB, which here runs
-only with nothing else in detailed routing, and it was left out in favour of
-the units and parts that the removal of the abort epochs changed. Its release
-layout, timed without wires, at 2,713 ps and before the drop flag copies,
-passed.
+``tbr_list`` ran last, because its detailed routing (17.0 GB) runs here only
+with no other detailed routing beside it.
 
-Every hold slack above is positive. The smallest, 16.5 ps at BC in
-``tbr_irc_buffer``, is the figure the hold repair margin is set against
+Every hold slack above is positive. The smallest, 14.2 ps at BC in
+``tbr_list``, is the figure the hold repair margin is set against
 (Constraints).
 
 ``tbr_qr_out`` keeps its side value registered inside the part, because
@@ -585,8 +582,6 @@ Not run
 - ``make synth`` on a machine that runs nothing else, and its CPU time.
 - ``make pnr`` without ``UNIT``, and ``make pnr-parts``, as one target. Each
   unit and part was laid out with its own ``make pnr UNIT=<unit>``.
-- ``make pnr UNIT=tbr_list`` with the extracted parasitics read back
-  (Layout).
 - ``make pnr-shell`` on tbr_rot and tbr_srch.
 - Gate-level simulation of the whole small build, and of tbr_irc and tbr_qr as
   whole netlists.

@@ -38,5 +38,5 @@ export SKIP_LAST_GASP ?= 1
 
 # Hold is repaired on estimated parasitics and signed off on extracted ones,
 # so the repair keeps 30 ps in hand. On the extracted routes the smallest hold
-# slack is 16.5 ps, 13.5 ps below the repair's target.
+# slack is 14.2 ps, 15.8 ps below the repair's target.
 export HOLD_SLACK_MARGIN ?= 30

@@ -140,7 +140,7 @@ of this RTL is not complete, as the known issues say.
 | tbr_qr size and slack, slow and fast corners, shares of this RTL | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,068 and +1,216 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
 | Engine worst slack before placement, slow corner, 2,712 ps | 0 ps or more | +0.78 ns, no failing endpoint, on commit fd4aadb | `make synth-engine` |
 | Engine worst slack after placement, slow corner, 2,712 ps | 0 ps or more | +0.0005 ns, no failing endpoint, on commit fd4aadb | `make place-engine` |
-| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | 17 of 18 run on this RTL, all pass, and the tbr_llr shell with its blocks passes. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +16.5 ps (`tbr_irc_buffer`, BC). `tbr_list` and the shells of tbr_rot and tbr_srch have not been laid out on this RTL (see the known issues) | `make pnr UNIT=<unit>`, each on its own, and `make pnr-shell UNIT=tbr_llr` |
+| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | all 18 run on this RTL and pass, and the tbr_llr shell with its blocks passes. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +14.2 ps (`tbr_list`, BC). the shells of tbr_rot and tbr_srch have never been laid out (see the known issues) | `make pnr UNIT=<unit>`, each on its own, and `make pnr-shell UNIT=tbr_llr` |
 | Abort and drop-flag paths across units, small build, with routed models of tbr_cmd, tbr_egr, tbr_ing and tbr_disp and synthesized ones of the engines, tbr_rot and tbr_llr | 0 ps or more on every link, each unit within its own shares | every link and unit passes at both corners on commit 85acef1, smallest +841 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,215 ps | `make pnr-link` |
 | Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke`, `abort` and `abort_repeat` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_srch, tbr_llr and tbr_egr of commit 85acef1 pass, and each fails without reset. tbr_rot and the netlists of tbr_irc and tbr_qr passed on earlier RTL (7b76ece and release), and those that carry the job sideband have not run since it lost its abort epoch | `make gate-check`, `make gate-smoke` |
 | Linked large build, worst setup slack at the slow and fast corners, every link timed, shares of this RTL | 0 ps or more | +437 and +979 ps on commit 85acef1, the smallest link (engine load ready into the tbr_disp pool) | `make synth` |
@@ -159,7 +159,6 @@ per unit and part, and `doc/verification.rst` the CI time per stage.
 - tbr_irc and tbr_qr are simulated at gate level by parts only, and some of their instances only at RTL level (see `doc/implementation.rst`, Not run). tbr_rot and the tbr_irc and tbr_qr netlists were last simulated at gate level before the job sideband lost its 3-bit abort epoch.
 - The flow proof of tbr_disp with tbr_egr reaches a stale RE in tbr_disp's bypass register only in the small build: at the large build's depth of 12 a fault on that flag (mutant M08) passes, and the small build's proof and the SVA copies catch it.
 - tbr_qr and tbr_irc are mapped with the flow's ABC area script to save synthesis time. On tbr_irc this costs a third more area than the speed script (129,695 against 97,565 um2).
-- The layouts of this RTL are not complete. With the extracted parasitics read back and the port shares, every unit and part passes except `tbr_list`, which has not been laid out on this RTL: its detailed routing takes 16.3 GB and runs here only with no other detailed routing beside it, and it was left out in favour of the units and parts that the abort change altered. Its release layout, timed without wires, at 2,713 ps and before the drop flag copies, is no verdict on this RTL. The shells of tbr_rot and tbr_srch have never been laid out.
 - `make pnr-link` times the engine, tbr_rot and tbr_llr with models of their synthesis, because they are not laid out whole.
 - The parts of split units keep 40% of the period on every port, so their port budgets do not add up. The paths between the parts of a unit are timed only by `make synth`, before placement. The port shares also assume that the reset reaches the block from a synchronizer flop on the block's clock and crosses the top's buffer tree in at most 407 ps, which no run checks.
 - The proofs of the RE record counts and drop flags in tbr_cmd (`tbr_cmd_flight`) assume that the path from the RE buffer to tbr_disp holds at most 353 records of one carrier and keeps each carrier's order. Only simulation checks these, the bound by an RTL assertion.

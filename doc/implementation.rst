@@ -351,10 +351,6 @@ on ``tbr_irc_apply_row``, 9.8 GB on ``tbr_rot_row`` and 9.7 GB on tbr_ing.
 ``tbr_list`` ran last, because its detailed routing (17.0 GB) runs here only
 with no other detailed routing beside it.
 
-Every hold slack above is positive. The smallest, 14.2 ps at BC in
-``tbr_list``, is the figure the hold repair margin is set against
-(Constraints).
-
 ``tbr_qr_out`` keeps its side value registered inside the part, because
 without that register it missed setup by 194.8 ps after global routing.
 ``tbr_irc_buffer`` is laid out at 26% utilization (``PART_ARGS_tbr_irc_buffer``),

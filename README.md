@@ -137,10 +137,10 @@ of this RTL is not complete, as the known issues say.
 | Rank flags on i.i.d. 4x4 channels at 10, 20, 30 dB, and on rank-2 groups at 4 layers (release) | | 0.050%, 0.025%, 0 of groups; rank-2 75.7%, 90.5%, 96.9% | `make test-qr QR_SEEDS=1 QR_ARGS=+rate_groups=8000` |
 | tbr_qr latency and rate (release) | 320 cycles, 1 group per 8 cycles | 309 cycles, 8 cycles | `make test-qr` |
 | tbr_irc latency and rate, whitened H and y against float whitening | 96 cycles, 1 group per 8 cycles | 77 cycles, 0.501 RE/cycle, error at most 0.49 of the stated bound | `make test-irc` |
-| tbr_qr size and slack, slow and fast corners, shares of this RTL | at most 1.8 million cells, 0 ps or more | 1,489,863 cells, +1,068 and +1,216 ps | `make synth` (`synth-abstract UNIT=tbr_qr`) |
+| tbr_qr size and slack, slow and fast corners, shares of this RTL | at most 1.8 million cells, 0 ps or more | 1,466,642 cells, +977 and +1,186 ps, on commit 85acef1 | `make synth` (`synth-abstract UNIT=tbr_qr`) |
 | Engine worst slack before placement, slow corner, 2,712 ps | 0 ps or more | +0.78 ns, no failing endpoint, on commit fd4aadb | `make synth-engine` |
 | Engine worst slack after placement, slow corner, 2,712 ps | 0 ps or more | +0.0005 ns, no failing endpoint, on commit fd4aadb | `make place-engine` |
-| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | all 18 run on this RTL and pass, and the tbr_llr shell with its blocks passes. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +14.2 ps (`tbr_list`, BC). the shells of tbr_rot and tbr_srch have never been laid out (see the known issues) | `make pnr UNIT=<unit>`, each on its own, and `make pnr-shell UNIT=tbr_llr` |
+| Layout, small build, every unit whole or by its parts, timed with the extracted parasitics read back, unit ports on shares that add up to one period | every net routed, no DRC, no negative setup or hold at either corner | all 18 run on this RTL and pass, and the tbr_llr shell with its blocks passes. Smallest setup slack at WC: `tbr_qr_pivot` +38 ps, `tbr_irc_scale_entry` +46 ps, `tbr_srch_expand` +49 ps; smallest hold slack +14.2 ps (`tbr_list`, BC). The shells of tbr_rot and tbr_srch have never been laid out (see the known issues) | `make pnr UNIT=<unit>`, each on its own, and `make pnr-shell UNIT=tbr_llr` |
 | Abort and drop-flag paths across units, small build, with routed models of tbr_cmd, tbr_egr, tbr_ing and tbr_disp and synthesized ones of the engines, tbr_rot and tbr_llr | 0 ps or more on every link, each unit within its own shares | every link and unit passes at both corners on commit 85acef1, smallest +841 ps at WC (engine load ready to tbr_disp), tbr_cmd to tbr_egr +1,215 ps | `make pnr-link` |
 | Gate level, small build: each unit's netlist, tbr_irc and tbr_qr by parts, from X through reset, and in place of its RTL in the top-level `smoke`, `abort` and `abort_repeat` tests (tbr_irc netlists in `smoke` and `irc_interferer`) | every control output known after reset, tests pass | tbr_cmd, tbr_ing, tbr_disp, tbr_srch, tbr_llr and tbr_egr of commit 85acef1 pass, and each fails without reset. tbr_rot and the netlists of tbr_irc and tbr_qr passed on earlier RTL (7b76ece and release), and those that carry the job sideband have not run since it lost its abort epoch | `make gate-check`, `make gate-smoke` |
 | Linked large build, worst setup slack at the slow and fast corners, every link timed, shares of this RTL | 0 ps or more | +437 and +979 ps on commit 85acef1, the smallest link (engine load ready into the tbr_disp pool) | `make synth` |

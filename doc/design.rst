@@ -51,10 +51,11 @@ The algorithm of each unit is specified bit for bit in its own note:
 
 The ports, registers and stream formats are in ``doc/interface.rst``.
 
-Every connection is a valid/ready handshake carrying one record of
-``tbr_pkg``. A record moves when valid and ready are both high. A sender never
-withdraws valid and never changes the record while valid is high and ready is
-low.
+Every connection but the refund and the slot free is a valid/ready handshake
+carrying one record of ``tbr_pkg``. A record moves when valid and ready are
+both high. Outside reset a sender never withdraws valid and never changes the
+record while valid is high and ready is low, except that ``tag.stale`` of an
+RE tag can rise (Stale records).
 
 =====================  ===============  ==============================================
 Connection             Record           Content
@@ -88,9 +89,12 @@ Stale records
 
 An abort of carrier c takes effect in the cycle t its ``ABORT`` write
 completes, when tbr_cmd pulses ``o_abort[c]`` from a register. Every record of
-carrier c that exists at the end of cycle t is stale from cycle t+1 on, and a
-stale record never produces an output beat, a pool refund or a slot free.
-The front end is not flushed. Stale records are found in two ways.
+carrier c that exists at the end of cycle t is stale from cycle t+1 on. A
+stale record produces no slot free, and no output beat unless the beat is
+already presented on the output stream, where it stays until it is accepted.
+The refund of a record that tbr_llr took in cycle t comes in cycle t+1 and has
+no effect, because tbr_disp resets the carrier's pool in that cycle. The front
+end is not flushed. Stale records are found in two ways.
 
 * Between the parser's RE buffer and the input of tbr_disp the records of one
   carrier stay in order. tbr_cmd counts them per carrier as they enter the RE
@@ -99,11 +103,12 @@ The front end is not flushed. Stale records are found in two ways.
   and tbr_disp drops the carrier's records while that count is not zero
   (``o_lat_drop``). tbr_ing never stages a record of a job that an abort has
   ended, so every record behind the dropped ones is current.
-* From tbr_disp's queue on, every register that holds an RE tag keeps a stale
-  flag (``re_tag_t.stale``). It is set when ``o_abort`` of the tag's carrier
+* tbr_disp's queues, pool and load stage and tbr_egr's reorder buffer are
+  emptied at the abort. Every other register from tbr_disp's bypass register
+  to tbr_egr's input that holds an RE tag keeps a stale flag
+  (``re_tag_t.stale``). It is set when ``o_abort`` of the tag's carrier
   pulses, and a tag written in the cycle of the pulse is written stale. A tag
-  passed to the next unit carries its flag. tbr_disp's queues, pool and load
-  stage and tbr_egr's reorder buffer are emptied at the abort instead.
+  passed to the next unit carries its flag.
 
 Neither way depends on how many aborts a record waits through, so a carrier
 can be aborted as often as firmware writes ``ABORT``.

@@ -103,8 +103,9 @@ tbr_llr reports the slots used by every finished RE that is not stale on
 cycle. ``used`` is ``result_t.used``, the expansions made, greedy ones
 included, so it never exceeds cap + L - 1. An erased RE reports 0. The refund
 must come no later than the RE's LLR record reaches tbr_egr, and tbr_llr
-sends no refund for a stale record. tbr_disp stores ``used`` for the slot if
-the slot is held by its carrier at that moment and ignores it otherwise.
+sends no refund for a record that is stale when it is taken. tbr_disp stores
+``used`` for the slot if the slot is held by its carrier at that moment and
+ignores it otherwise.
 
 Because a slot is reused only after its previous holder has left tbr_egr,
 the refund of RE n - 128 is always stored before RE n reaches the pool. In the
@@ -135,7 +136,7 @@ one cycle, per carrier:
 
 1. If ``i_abort[c]`` was high in the cycle before, the carrier is reset (see
    Abort) and nothing else of that carrier happens in the cycle.
-   An ``i_slot_free[c]`` or refund of the same cycle is dropped.
+   An ``i_slot_free[c]`` or refund of the same cycle has no effect.
 2. A refund is stored, and a slot free lowers the count of held slots.
 3. The RE at the head of the queue passes the pool if its carrier holds fewer
    than 128 slots and the load stage of the carrier is free or empties in
@@ -295,10 +296,10 @@ requires. Its REs leave and are counted as usual. After it has gone, if
 carrier c's output packet is still open (a beat of the job was accepted
 without TLAST), tbr_egr sends the abort beat: TKEEP and TDATA zero, TLAST
 high, the abort flag set and the open symbol in ``TUSER[3:0]``. It then pulses
-``o_abort_done[c]``. With no open packet the pulse comes in the cycle after
-``i_abort[c]``. REs of the next job can enter the packer meanwhile, but no
-beat of them leaves before the abort is done. The other carrier continues
-throughout.
+``o_abort_done[c]``. With no open packet and no beat of carrier c on the
+bus, the pulse comes in the cycle after ``i_abort[c]``. REs of the next job
+can enter the packer meanwhile, but no beat of them leaves before the abort
+is done. The other carrier continues throughout.
 
 tbr_egr frees the slots of a beat on the output register only if no abort of
 its carrier came while the beat waited (``out_live_r``). The beat can wait

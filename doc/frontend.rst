@@ -99,9 +99,9 @@ every bit c written as 1 it has these effects:
 * ``ABORT`` bit c reads 1 from cycle t + 1.
 
 A carrier can be aborted as often as firmware writes, back to back included,
-and the other carrier is not touched. Downstream of tbr_disp's input every
-unit marks its own records of c stale on the pulse. Records still on the way
-to tbr_disp are covered by the drop count below.
+and the other carrier is not touched. From tbr_disp's input on, every unit
+marks its own records of c stale on the pulse or empties them. Records still
+on the way to tbr_disp are covered by the drop count below.
 
 Bit c returns to 0 once tbr_ing and tbr_egr have both reported the abort done.
 A report in cycle t counts. The bit is cleared at the end of the first cycle

@@ -445,9 +445,9 @@ the flag in ``tag.stale`` of every register that holds a tag:
 A flag is set at the end of every cycle in which ``i_abort`` of its carrier is
 high. A tag that is taken from ``i_search`` or copied from another register is
 written with its flag ORed with ``i_abort`` of its carrier in that cycle, so a
-job loaded in the cycle of the pulse is stale as well. A job can also arrive
-with ``tag.stale`` already set by tbr_disp. A tag whose carrier is not built
-counts as stale.
+job loaded in the cycle of the pulse is stale as well. A job that arrives
+with ``tag.stale`` set is stale too, although tbr_disp never sends one. A tag
+whose carrier is not built counts as stale.
 
 * A stale pending job is dropped and never starts.
 * A stale thread stops in its next stage 4 with no result. It frees its

@@ -159,7 +159,7 @@ while the engines and tbr_disp drive it:
   exactly when ``i_abort`` of its carrier pulsed from the take cycle until
   the cycle before it leaves.
 - A requester held valid is served before any other is served twice, and
-  never withdraws its record.
+  never drops valid before it is served.
 - Once tbr_egr has been ready for four cycles, a cycle in which a record is
   still waiting from the cycle before takes a record, so a backlog drains
   at one record a cycle.
@@ -242,8 +242,8 @@ proofs do not check:
 - The tbr_ing harness replaces tbr_cmd by a model of its queue that takes
   only descriptors tbr_cmd accepts, with num_re of one, and empties at an
   abort. Records leave tbr_ing with the ready inputs held high.
-- An engine holds its result valid, and tbr_disp its bypass record, until
-  tbr_llr takes it.
+- An engine holds its result valid, and tbr_disp its bypass valid, until
+  tbr_llr takes the record. The record itself is free while it waits.
 - tbr_egr frees reorder slots in the order they were handed out, and only
   while one is held (tbr_disp_pool).
 - The children of one expansion arrive at tbr_list sorted, as

@@ -99,7 +99,7 @@ end is not flushed. Stale records are found in two ways.
 * Between the parser's RE buffer and the input of tbr_disp the records of one
   carrier stay in order. tbr_cmd counts them per carrier as they enter the RE
   buffer and as tbr_disp takes them. At the abort pulse it copies the count,
-  including the records entering and leaving in cycle t, into a drop count,
+  updated for the records entering and leaving in cycle t, into a drop count,
   and tbr_disp drops the carrier's records while that count is not zero
   (``o_lat_drop``). tbr_ing never stages a record of a job that an abort has
   ended, so every record behind the dropped ones is current.

@@ -75,8 +75,10 @@ high, and the rate assertions of the unit check them in every test. Its latency
 is 9 cycles in the large build and 8 in the small build, from the cycle an RE
 is issued to the cycle its record is offered.
 
-While ``i_rst_n`` is low, ``o_grp_ready`` and ``o_re_ready`` are low and both units drop every group and RE they hold. They take traffic
-again in the first cycle after reset.
+While ``i_rst_n`` is low, the readies of both units are low (``o_grp_ready``
+of tbr_qr, ``o_qr_ready`` and ``o_re_ready`` of tbr_rot), and both units drop
+every record they hold. They take traffic again in the first cycle after
+reset.
 
 Number formats
 --------------

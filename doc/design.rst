@@ -90,11 +90,10 @@ Stale records
 An abort of carrier c takes effect in the cycle t its ``ABORT`` write
 completes, when tbr_cmd pulses ``o_abort[c]`` from a register. Every record of
 carrier c that exists at the end of cycle t is stale from cycle t+1 on. A
-stale record produces no slot free, and no output beat unless the beat is
-already presented on the output stream, where it stays until it is accepted.
-The refund of a record that tbr_llr took in cycle t comes in cycle t+1 and has
-no effect, because tbr_disp resets the carrier's pool in that cycle. The front
-end is not flushed. Stale records are found in two ways.
+stale record produces no slot free and no refund that takes effect, and no
+output beat unless the beat is already presented on the output stream, where
+it stays until it is accepted. The front end is not flushed. Stale records
+are found in two ways.
 
 * Between the parser's RE buffer and the input of tbr_disp the records of one
   carrier stay in order. tbr_cmd counts them per carrier as they enter the RE
